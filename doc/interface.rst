@@ -1,0 +1,1174 @@
+..
+   =============================================================================
+   interface.rst : Vierzon-FHE interface specification
+   =============================================================================
+
+################################
+Vierzon-FHE Interface Datasheet
+################################
+
+.. sectnum::
+
+Vierzon-FHE executes jobs of RNS limb operations that software places in
+descriptor rings in card memory. A job loads limbs into a private region of a
+16 MiB scratchpad, runs up to 15 steps on them (NTT, vector arithmetic,
+automorphism, basis conversion) and stores its results, and every arithmetic
+result is checked on the way. This document specifies everything seen at the
+ports, in memory and in the registers, and the interfaces between the units.
+It is the reference for the testbench and the reference model.
+
+All numbers are little-endian. A word is 32 bits. Word ``i`` of a 64-byte
+beat occupies bits ``32*i+31`` to ``32*i`` of the AXI data bus.
+
+Ports
+=====
+
+The block has one clock, one reset, an APB4 subordinate, four AXI4 managers
+and an interrupt. The request and response structs of APB and AXI are type
+parameters of ``vz_top`` with the defaults in ``vz_pkg``; a replacement type
+must keep the field names.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 360 MHz target
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``apb_req_i``
+     - in
+     - ``apb_req_t``
+     - APB4 request: psel, penable, pwrite, paddr (16 bits), pwdata, pstrb, pprot
+   * - ``apb_rsp_o``
+     - out
+     - ``apb_rsp_t``
+     - APB4 response: pready, prdata, pslverr
+   * - ``axi_req_o[3:0]``
+     - out
+     - ``axi_req_t``
+     - AXI4 manager requests: AW, W, B ready, AR, R ready
+   * - ``axi_rsp_i[3:0]``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 manager responses: AW ready, W ready, B, AR ready, R
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt
+
+The AXI managers use 48-bit addresses, 512-bit data, 6-bit IDs and INCR bursts
+of 64-byte beats (AxSIZE 6). Data bursts are 16 beats (AxLEN 15, 1 KiB) and
+start on a 1 KiB boundary, so no burst crosses a 4 KiB boundary. Trailers and
+completion records are single-beat bursts (AxLEN 0). The AXI lock, cache,
+prot, qos, region and user signals are not driven and are taken as zero by
+the interconnect. Read data may return in any order across IDs and in order
+within one ID, as AXI4 requires. The block accepts R and B at all times
+(RREADY and BREADY are high outside reset) except as noted in section
+`Load and store engines`_.
+
+APB is 32 bits wide with a 16-bit byte address. PSTRB is ignored (every write
+is a full word). The block answers every access with zero wait states
+(PREADY high in the access phase) once out of reset. An access to an
+unmapped address, a write to a read-only register or a refused write
+(section `Register map`_) completes with PSLVERR high and has no effect;
+reads of unmapped addresses return zero.
+
+Reset
+=====
+
+``rst_ni`` asserts asynchronously and is released through a two-flop
+synchronizer, so the internal reset ends on the second rising edge of
+``clk_i`` after ``rst_ni`` rises. While the internal reset is asserted every
+AXI valid and ready output is low, PREADY is low and ``irq_o`` is low, so no
+port accepts a transfer. An APB access that starts while the internal reset
+is asserted completes normally, with wait states, once it ends.
+
+Reset clears all control state: every register takes its reset value, queues
+are disabled, ring pointers are zero, the job table, trackers, counters and
+the fault-record queue are empty. The AXI interconnect and card memory share
+the reset, so responses to requests issued before reset never arrive and
+must not be presented. Reset leaves RAM contents (modulus table, seed table,
+scratchpad) to software and to the clear sweep. After reset the scratchpad
+writes every word with zero data and valid check bits, which takes
+``SpadRows`` cycles (32,768 at full size), and STATUS.CLEAR_DONE rises when
+it has finished. Descriptors are fetched and jobs admitted only after
+CLEAR_DONE. The modulus table VALID bits reset to zero.
+
+Register map
+============
+
+Registers are 32 bits at word-aligned byte addresses. The C header
+``sw/vz_regs.h`` carries the same map. Access types are RO (read only), RW,
+W1C (write one to clear), WO (write only, reads return zero) and WC (any
+write clears).
+
+Global registers
+----------------
+
+The global registers are listed below.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x565A0001
+     - block identifier and revision
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x0
+     - [0] SCRUB_EN
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x0
+     - [0] CLEAR_DONE, [1] IDLE (job table empty), [13:8] jobs in the table
+   * - 0x00C
+     - RETRY_LIMIT
+     - RW
+     - 0x2
+     - [3:0] retries of a job after its first attempt, also the refetch and
+       completion rewrite limit
+   * - 0x010
+     - WDOG_DEFAULT
+     - RW
+     - 0x00100000
+     - watchdog budget in cycles for descriptors whose budget is zero
+   * - 0x014
+     - DRAIN_TIMEOUT
+     - RW
+     - 0x00010000
+     - cycles an aborted attempt may wait for its AXI transactions
+   * - 0x018
+     - STARVE_LIMIT
+     - RW
+     - 0x00100000
+     - cycles a job may wait for space before admission is frozen for others
+   * - 0x01C
+     - SCRUB_INTERVAL
+     - RW
+     - 0x1000
+     - [23:0] cycles between forced scrub reads, zero for idle cycles only
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0x0
+     - [15:0] CPL (a completion record of queue q was written), [16] FAULT
+       (a fault record was pushed), [17] QSTOP (a queue stopped)
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0x0
+     - same bits as IRQ_STATUS
+   * - 0x028
+     - QUEUE_FAILED
+     - W1C
+     - 0x0
+     - [15:0] a job of queue q retired unsuccessfully
+   * - 0x030
+     - ECC_CORR
+     - RO, WC
+     - 0x0
+     - corrected single-bit errors (scratchpad, seed table, modulus table)
+   * - 0x034
+     - ECC_UNCORR
+     - RO, WC
+     - 0x0
+     - uncorrected double-bit errors, including scrub
+   * - 0x038
+     - JOB_ERR
+     - RO, WC
+     - 0x0
+     - job attempts aborted by an uncorrected error
+   * - 0x03C
+     - RETRIES
+     - RO, WC
+     - 0x0
+     - retry attempts started
+   * - 0x040
+     - FAULT_COUNT
+     - RO
+     - 0x0
+     - [5:0] records in the fault-record queue, [31:16] records dropped
+       because the queue was full (saturating)
+   * - 0x044
+     - FAULT_POP
+     - WO
+     - 
+     - any write removes the head record
+   * - 0x048
+     - FAULT_REC0
+     - RO
+     - 0x0
+     - head record word 0, zero when empty
+   * - 0x04C
+     - FAULT_REC1
+     - RO
+     - 0x0
+     - head record word 1
+   * - 0x050
+     - FAULT_REC2
+     - RO
+     - 0x0
+     - head record word 2
+   * - 0x054
+     - FAULT_REC3
+     - RO
+     - 0x0
+     - head record word 3
+   * - 0x058
+     - FAULT_REC4
+     - RO
+     - 0x0
+     - head record word 4
+   * - 0x060
+     - SEED_ADDR
+     - RW
+     - 0x0
+     - [13:0] seed table word address, modulus index times 256 plus word
+   * - 0x064
+     - SEED_DATA
+     - WO
+     - 
+     - writes the word at SEED_ADDR, then SEED_ADDR increments
+
+The counters saturate at 2^32-1. A counter and its clear in the same cycle
+give zero.
+
+Queue registers
+---------------
+
+Queue q (0 to 15) has a block of registers at 0x100 + 0x40*q, listed below.
+
+.. list-table:: Queue registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - DR_BASE_LO
+     - RW
+     - descriptor ring base bits [31:10], bits [9:0] read zero
+   * - +0x04
+     - DR_BASE_HI
+     - RW
+     - [15:0] descriptor ring base bits [47:32]
+   * - +0x08
+     - DR_SIZE_LOG
+     - RW
+     - [3:0] ring of 2^v entries, a write also clears DR_HEAD, DR_TAIL and
+       the fetch pointer
+   * - +0x0C
+     - DR_HEAD
+     - RO
+     - [15:0] index of the oldest descriptor not yet retired
+   * - +0x10
+     - DR_TAIL
+     - RW
+     - [15:0] index one past the newest descriptor (doorbell)
+   * - +0x14
+     - CR_BASE_LO
+     - RW
+     - completion ring base bits [31:6], bits [5:0] read zero
+   * - +0x18
+     - CR_BASE_HI
+     - RW
+     - [15:0] completion ring base bits [47:32]
+   * - +0x1C
+     - CR_SIZE_LOG
+     - RW
+     - [3:0] ring of 2^v entries, a write also clears CR_HEAD and CR_TAIL
+   * - +0x20
+     - CR_HEAD
+     - RW
+     - [15:0] index of the next record software will read
+   * - +0x24
+     - CR_TAIL
+     - RO
+     - [15:0] index one past the newest record written
+   * - +0x28
+     - Q_CTRL
+     - RW
+     - [0] ENABLE, [1] CLEAR_STOP (write one, reads zero)
+   * - +0x2C
+     - Q_STATUS
+     - RO
+     - [0] STOPPED, [15:8] stop cause, [20:16] jobs of the queue in the table
+
+Ring indices are 16-bit counters that wrap at 2^16. Entry ``i`` of a ring of
+2^v entries is at ``base + (i mod 2^v) * 1024`` for descriptors and
+``base + (i mod 2^v) * 64`` for completion records. The ring base, size and
+CR_HEAD reset to zero.
+
+Writes to DR_BASE_LO, DR_BASE_HI, DR_SIZE_LOG, CR_BASE_LO, CR_BASE_HI and
+CR_SIZE_LOG are refused with PSLVERR while ENABLE is set or the queue holds a
+job. DR_TAIL and CR_HEAD may be written at any time.
+
+Modulus table
+-------------
+
+Modulus m (0 to 59) has four registers at 0x1000 + 0x10*m. The table is held
+with SECDED check bits.
+
+.. list-table:: Modulus table entry
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x0
+     - MOD_Q
+     - RW
+     - modulus q, odd, 2^16 < q < 2^32
+   * - +0x4
+     - MOD_MU_LO
+     - RW
+     - Barrett constant mu = floor(2^(2k) / q), bits [31:0]
+   * - +0x8
+     - MOD_MU_HI
+     - RW
+     - [0] mu bit 32
+   * - +0xC
+     - MOD_CFG
+     - RW
+     - [5:0] K (bit length of q), [12:8] MAX_LOG_N (largest log N for which
+       q = 1 mod 2N), [16] VALID
+
+Software writes MOD_Q, MOD_MU_LO, MOD_MU_HI, then MOD_CFG with VALID set, and
+changes no entry that a job in flight uses. An uncorrected error in the seed
+table of modulus m clears its VALID bit until software writes MOD_CFG again.
+
+Descriptor rings and jobs
+=========================
+
+Descriptor
+----------
+
+A descriptor is 1 KiB: a 64-byte header (words 0 to 15) and up to 15 step
+records of 64 bytes, step s at words 16*(s+1) to 16*(s+1)+15. The header is
+listed below. Reserved fields must be zero.
+
+.. list-table:: Descriptor header
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - JOB_TAG
+     - copied into the completion record
+   * - 1
+     - 4:0
+     - LOG_N
+     - ring degree N = 2^LOG_N, 12 to 16
+   * - 1
+     - 11:8
+     - STEP_COUNT
+     - 1 to 15
+   * - 1
+     - 16
+     - WAIT_PREV
+     - admit only after every earlier job of the queue retired
+   * - 2
+     - 7:0
+     - REGION_SLOTS
+     - region size in limb slots of N words
+   * - 3
+     - 31:0
+     - WDOG_BUDGET
+     - watchdog budget in cycles, zero selects WDOG_DEFAULT
+   * - 4
+     - 31:0
+     - WINDOW_BASE_LO
+     - write window base, bytes, bits [31:0]
+   * - 5
+     - 15:0
+     - WINDOW_BASE_HI
+     - write window base bits [47:32]
+   * - 6
+     - 31:0
+     - WINDOW_LEN
+     - write window length in KiB
+   * - 15
+     - 31:0
+     - CHECKSUM
+     - descriptor checksum
+
+The checksum is ``sum over i in 0..255, i != 15, of rotl32(w[i], i mod 32)``
+modulo 2^32, where ``w[i]`` is word i of the 1 KiB descriptor and rotl32 is a
+left rotation. Every word counts, including records past STEP_COUNT.
+
+Words 0 and 1 of every step record have one layout, listed below.
+
+.. list-table:: Step record common fields
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - OPCODE
+     - operation, table below
+   * - 0
+     - 11:8
+     - PRODUCER
+     - step index of the producer, lower than this step's
+   * - 0
+     - 12
+     - HAS_PRODUCER
+     - the step waits on PRODUCER
+   * - 0
+     - 13
+     - SYNC_WHOLE
+     - 1: wait until the producer finished every limb, 0: limb i waits for
+       the producer's limb i
+   * - 0
+     - 14
+     - BARRIER
+     - wait until every earlier step of the job finished
+   * - 1
+     - 6:0
+     - LIMB_COUNT
+     - 1 to 64 limbs
+   * - 1
+     - 13:8
+     - FIRST_MOD
+     - modulus index of limb 0, limb i uses FIRST_MOD + i
+
+The opcodes are listed below. Operations of a unit that the build does not
+contain fail validation (rule 6).
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Unit
+     - Operation
+   * - 0x01
+     - LOAD
+     - load
+     - limbs from memory into region slots, with trailer check
+   * - 0x02
+     - STORE
+     - store
+     - limbs from region slots to memory, with trailers
+   * - 0x10
+     - NTT_FWD
+     - NTT
+     - forward negacyclic NTT
+   * - 0x11
+     - NTT_INV
+     - NTT
+     - inverse negacyclic NTT
+   * - 0x20 to 0x25
+     - VMU_ADD, VMU_SUB, VMU_MUL, VMU_MULC, VMU_MAC, VMU_MAC_KEY
+     - vector unit
+     - not in this build
+   * - 0x30
+     - AUT
+     - automorphism unit
+     - not in this build
+   * - 0x40 to 0x42
+     - BCU_EXT, BCU_RESCALE, BCU_LINCOMB
+     - basis conversion unit
+     - not in this build
+
+An NTT record holds its slots in word 2: SLOT_IN [7:0], SLOT_OUT [15:8],
+SLOT_TMP [23:16] and SLOT_TMP2 [31:24]. Limb i uses slots SLOT_IN + i,
+SLOT_OUT + i, SLOT_TMP + i and SLOT_TMP2 + i. Words 3 to 15 are reserved.
+
+A LOAD or STORE record holds two address quads and, for LOAD, the memory
+extent. Its fields are listed below.
+
+.. list-table:: LOAD and STORE record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - 0
+     - GRANULE
+     - 0: the quads advance once per limb, 1: once per burst
+   * - 2
+     - 2:1
+     - MEM_MODE
+     - memory quad modifier: 0 linear, 1 modulo, 2 reverse carry
+   * - 2
+     - 4:3
+     - REG_MODE
+     - region quad modifier
+   * - 2
+     - 12:8
+     - MEM_RC_BITS
+     - reverse-carry field width of the memory index
+   * - 2
+     - 20:16
+     - REG_RC_BITS
+     - reverse-carry field width of the region index
+   * - 3, 4
+     - 47:0
+     - MEM_BASE
+     - memory base in bytes, 1 KiB aligned (word 4 holds bits [47:32])
+   * - 5
+     - 31:0
+     - MEM_INDEX
+     - initial memory index in KiB
+   * - 6
+     - 31:0
+     - MEM_INCR
+     - memory index increment in KiB
+   * - 7
+     - 31:0
+     - MEM_MOD_LEN
+     - modulo length of the memory index in KiB
+   * - 8
+     - 31:0
+     - REG_BASE
+     - region base in blocks of 256 words
+   * - 9
+     - 31:0
+     - REG_INDEX
+     - initial region index in blocks
+   * - 10
+     - 31:0
+     - REG_INCR
+     - region index increment in blocks
+   * - 11
+     - 31:0
+     - REG_MOD_LEN
+     - modulo length of the region index in blocks
+   * - 12, 13
+     - 47:0
+     - EXTENT_BASE
+     - LOAD only: first byte that the step may read
+   * - 14
+     - 31:0
+     - EXTENT_LEN
+     - LOAD only: length in KiB that the step may read
+
+Address quads
+-------------
+
+The quads follow the I/O processors of the PRECISION coprocessor ("PRECISION:
+A reconfigurable SIMD/MIMD coprocessor for Computer Vision Systems-on-Chip",
+section 2.1.1). A quad of base, index, increment and modifier gives the
+address ``base + index * unit`` for one transfer granule and then advances
+the index. The unit is 1 KiB for the memory quad and 256 words for the region
+quad. The modifiers are:
+
+* linear: ``index = index + incr`` modulo 2^32;
+* modulo: ``index = index + incr``, less the modulo length if the sum reaches
+  it (validation requires index and incr below the modulo length);
+* reverse carry: the low RC_BITS bits of the index are advanced by the low
+  RC_BITS bits of the increment with the carry running from the most
+  significant of those bits towards bit 0, and the upper bits are kept.
+
+With GRANULE 0, limb i of the step is read or written at the memory address
+``A_i`` of granule i: its data bursts are at ``A_i + 1024*b`` for b from 0 to
+N/256-1 and its trailer at ``A_i + 4N``, and its region words are the N
+words from the region address of granule i. With GRANULE 1 each data burst
+is one granule of both quads, and the trailer of a limb takes one granule of
+the memory quad after the limb's last data burst, so the memory quad advances
+N/256+1 times per limb and the region quad N/256 times. A host that packs
+limbs with their trailers uses a stride of 4N + 1024 bytes.
+
+Every generated address is checked at run time before its burst is issued.
+A LOAD burst must lie inside the extent (cause LOAD_EXTENT), a STORE burst
+inside the job's write window (cause WINDOW), and the region words of every
+granule inside the job's region of REGION_SLOTS*N words (cause REGION). A
+failing check is an uncorrected error of the job (section `Errors`_) and the
+burst is not issued.
+
+Limb trailer
+------------
+
+Every limb in memory, every key block and every constant block is followed by
+a 64-byte trailer beat, listed below. Words 2 to 15 are zero.
+
+.. list-table:: Trailer
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - CHECKSUM
+     - ``sum over j of (j+1)*x[j]`` modulo q, j from 0 to N-1
+   * - 1
+     - 5:0
+     - MOD_INDEX
+     - modulus index of the limb
+   * - 1
+     - 12:8
+     - LOG_N
+     - log N of the limb
+
+The load engine checks that every word of the limb is below q (cause
+LOAD_RANGE), that the checksum matches (cause LOAD_CHECKSUM) and that
+MOD_INDEX and LOG_N match the step and the job (cause TRAILER). The store
+engine writes the trailer of every limb it stores.
+
+Validation
+----------
+
+A fetched descriptor with a good checksum is validated against the rules
+below, in order. The first failing rule ends validation, and the job retires
+with status INVALID and that rule number, without being admitted.
+
+.. list-table:: Validation rules
+   :header-rows: 1
+
+   * - Rule
+     - Fails when
+   * - 1
+     - LOG_N is outside 12 to 16
+   * - 2
+     - STEP_COUNT is 0 or above 15
+   * - 3
+     - REGION_SLOTS is 0, or REGION_SLOTS*N words exceed the scratchpad
+   * - 4
+     - a reserved header field is not zero
+   * - 5
+     - WINDOW_BASE is not 1 KiB aligned, or the window ends past 2^48
+   * - 6
+     - a step's OPCODE is unknown or its unit is not in the build
+   * - 7
+     - a step's LIMB_COUNT is 0 or above 64
+   * - 8
+     - a step's moduli run past index 59, or one of them has VALID clear or a
+       MAX_LOG_N below LOG_N
+   * - 9
+     - a step's PRODUCER is not lower than its own index
+   * - 10
+     - an NTT step's slot range (input, output, temporary, and the second
+       temporary where it is needed) runs past REGION_SLOTS
+   * - 11
+     - an NTT step's temporary range overlaps its input or output range, its
+       output range overlaps its input range without being equal to it, or it
+       is in place with an odd pass count and its second temporary range
+       overlaps the input or temporary range
+   * - 12
+     - a LOAD or STORE quad has MODE 3, a modulo length of 0, an index or
+       increment not below its modulo length, or reverse carry with
+       RC_BITS 0
+   * - 13
+     - a LOAD or STORE MEM_BASE is not 1 KiB aligned, or a reserved field of
+       a step record is not zero
+   * - 14
+     - a LOAD extent overlaps the write window
+
+A descriptor checksum mismatch or an error response on its fetch is taken as
+transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
+after which the queue stops (Q_STATUS.STOPPED, stop cause DESC_CHECKSUM or
+DESC_READ), a fault record without a job is pushed, and the descriptor is
+neither admitted nor retired. Other queues go on. Writing CLEAR_STOP fetches
+it again.
+
+Admission and regions
+---------------------
+
+The command processor fetches the oldest unfetched descriptor of every
+enabled, not stopped queue with one pending (fetch pointer differs from
+DR_TAIL), in round-robin order over the queues, with up to four fetches in
+flight. A fetch takes one of 32 job-table entries when it is issued. A queue
+that already holds an entry takes another only while the free entries
+outnumber the queues holding none.
+
+A valid job is admitted when a region fits. A region is a contiguous run of
+16 KiB pages (REGION_SLOTS*N/4096 pages), allocated first fit. A job that
+does not fit waits and blocks only its own queue; once it has waited
+STARVE_LIMIT cycles no other job is admitted until it fits. A job with
+WAIT_PREV is admitted only after every earlier job of its queue retired; if
+QUEUE_FAILED of its queue is set at that point it retires with status
+DEPENDENCY without running. QUEUE_FAILED[q] is set by every retirement of
+queue q with a status other than OK and is cleared only by software.
+
+Steps and progress
+------------------
+
+Steps of a job are dispatched in order. A step is dispatched once its
+producer step has started, and, with SYNC_WHOLE or BARRIER, once the producer
+or every earlier step has finished. With limb sync, limb i of the step starts
+once the producer has finished limb i. A unit finishes a limb only after
+every check covering it has passed, so a chained STORE never writes data that
+a later check rejects. Ordering between steps that declare no dependency is
+free; it only ever affects the job's own region.
+
+A job completes when all its steps have finished, all its writes have been
+acknowledged, and no uncorrected error was detected in the attempt. Its
+region is freed at completion. Jobs retire in ring order within each queue:
+the completion record is written, CR_TAIL advances when the write is
+acknowledged with OKAY, then DR_HEAD advances and IRQ_STATUS.CPL[q] is set.
+A queue whose completion ring is full (CR_TAIL - CR_HEAD = 2^CR_SIZE_LOG)
+stops retiring until software advances CR_HEAD; its jobs still run and
+complete. A completion write answered with SLVERR or DECERR is written again,
+up to RETRY_LIMIT more times, after which the queue stops with stop cause
+CPL_WRITE and a fault record; CLEAR_STOP writes it again.
+
+Completion record
+-----------------
+
+The completion record is one 64-byte beat, listed below. Words 6 to 15 are
+zero.
+
+.. list-table:: Completion record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:0
+     - JOB_TAG
+     - from the descriptor
+   * - 1
+     - 15:0
+     - RING_INDEX
+     - descriptor ring index of the job
+   * - 1
+     - 19:16
+     - QUEUE
+     - queue number
+   * - 2
+     - 3:0
+     - STATUS
+     - 0 OK, 1 INVALID, 2 FAULT, 3 DEPENDENCY
+   * - 2
+     - 7:4
+     - ATTEMPTS
+     - attempts run, 0 for INVALID and DEPENDENCY
+   * - 2
+     - 15:8
+     - CAUSE
+     - cause of the last abort, 0 when none
+   * - 2
+     - 23:16
+     - RULE
+     - failing validation rule for INVALID
+   * - 3
+     - 3:0
+     - UNIT
+     - unit that reported CAUSE
+   * - 3
+     - 7:4
+     - STEP
+     - step that reported CAUSE
+   * - 3
+     - 14:8
+     - LIMB
+     - limb that reported CAUSE
+   * - 4, 5
+     - 63:0
+     - DETAIL
+     - address or syndrome of CAUSE
+
+An OK job that needed retries reports the cause of its last abort with
+ATTEMPTS above 1.
+
+Limbs, scratchpad and NTT
+=========================
+
+Scratchpad regions
+------------------
+
+The scratchpad holds 2^22 words of 32 bits in 128 banks (fewer rows in the
+reduced simulation configuration), protected by SECDED. A job's region
+starts on a 16 KiB page (4,096 words), and slot s of the region holds the N
+words at region-relative word addresses s*N to s*N+N-1. A region-relative
+word address ``a`` lives in row ``base_page*32 + a[21:7]`` and in bank
+``{a[6] ^ P_odd, a[5] ^ P_even, a[4:0]}``, where P_odd is the parity of the
+odd-numbered bits of ``a`` from bit 7 up and P_even the parity of its
+even-numbered bits from bit 8 up. The skew makes the NTT's four quarter-N
+groups, its two half-N groups, and every aligned 64- or 128-word row
+conflict-free.
+
+Corrected single errors are counted in ECC_CORR and cost nothing. A double
+error read by a unit is an uncorrected error of the job (cause SPAD_DED).
+With SCRUB_EN set, the scrubber reads one row in a forced slot every
+SCRUB_INTERVAL cycles, and in idle cycles, and writes corrected words back to
+banks no client wrote since the scrub read. A double error found by scrub
+pushes a fault record without a job (cause SCRUB_DED).
+
+NTT convention
+--------------
+
+For each modulus software chooses a chain of roots of unity h_0 to h_15,
+where h_s is a primitive 2^(s+2)-th root of unity modulo q and
+h_s = h_(s+1)^2, defined for s below MAX_LOG_N. A forward NTT of size
+N = 2^L uses psi = h_(L-1), a primitive 2N-th root, takes the coefficients
+a_0 to a_(N-1) in natural order and writes
+
+``A_j = sum over i of a_i * psi^((2*rev_L(j)+1)*i) mod q``
+
+into word j of the output slot, where rev_L reverses the L low bits. The
+inverse NTT takes that order back to natural coefficients, with the factor
+1/N folded in, so it inverts the forward transform exactly. Every input word
+must be below q, and every output word is below q.
+
+An NTT step of P passes, with P = ceil(L/2), reads SLOT_IN in its first pass
+and alternates its writes between SLOT_OUT and SLOT_TMP so that the last pass
+writes SLOT_OUT. When P is odd and SLOT_OUT equals SLOT_IN, the first pass
+writes SLOT_TMP2 instead. Temporary slots hold unspecified data afterwards.
+
+Every forward and inverse NTT checks that the sum of the evaluation-domain
+words equals N times coefficient 0 modulo q (cause NTT_SUM), and every
+butterfly's add, subtract and multiply is checked by the residue code modulo
+127 (cause RESIDUE).
+
+Seed table
+----------
+
+The seed table holds 256 words per modulus, written through SEED_ADDR and
+SEED_DATA, with SECDED check bits. Word w of modulus m is at SEED_ADDR
+``256*m + w``. Its contents are listed below, with
+``P(x, o) = product over the set bits k of x of h_(k+o)`` and ``g_s`` the
+inverse of ``h_s`` modulo q. An entry that needs a root at or above MAX_LOG_N
+is written as zero.
+
+.. list-table:: Seed table of one modulus
+   :header-rows: 1
+
+   * - Words
+     - Contents
+   * - 0 to 15
+     - h_s for s = 0 to 15
+   * - 16 to 47
+     - P(x, 0) for x = 0 to 31
+   * - 48 to 79
+     - P(x, 5) for x = 0 to 31
+   * - 80 to 111
+     - P(x, 10) for x = 0 to 31
+   * - 112 to 127
+     - zero
+   * - 128 to 143
+     - g_s for s = 0 to 15
+   * - 144 to 239
+     - the three tables above built from g instead of h
+   * - 240 to 244
+     - N^-1 mod q for L = 12 to 16
+   * - 245 to 255
+     - zero
+
+The twiddle of Cooley-Tukey stage s (0 to L-1) and butterfly group r
+(below 2^s) is ``psi^rev_L(2^s + r) = h_s * P(r[4:0], 0) * P(r[9:5], 5) *
+P(r[14:10], 10)``, which is independent of N; the inverse uses the g tables.
+A double error in the seed table is an uncorrected error of the job that read
+it (cause SEED_DED) and clears VALID of that modulus.
+
+Errors
+======
+
+Detected errors
+---------------
+
+The causes are listed below. Every cause except those marked as queue or
+block errors belongs to one attempt of one job.
+
+.. list-table:: Error causes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised by
+   * - 1
+     - RESIDUE
+     - a modular multiply, add or subtract whose residue check failed
+   * - 2
+     - NTT_SUM
+     - NTT sum check
+   * - 3
+     - AUT_SUM
+     - automorphism sum check
+   * - 4
+     - LOAD_CHECKSUM
+     - trailer checksum mismatch
+   * - 5
+     - LOAD_RANGE
+     - a loaded word not below q
+   * - 6
+     - SPAD_DED
+     - scratchpad double error read by a unit
+   * - 7
+     - SEED_DED
+     - seed table double error
+   * - 8, 9
+     - READ_SLVERR, READ_DECERR
+     - error response on R
+   * - 10, 11
+     - WRITE_SLVERR, WRITE_DECERR
+     - error response on B
+   * - 12
+     - WINDOW
+     - a STORE address outside the write window
+   * - 13
+     - DESC_CHECKSUM
+     - queue error: descriptor checksum, refetches exhausted
+   * - 14
+     - WATCHDOG
+     - a running step made no limb progress within the budget
+   * - 15
+     - REGION
+     - a region address outside the job's region
+   * - 16
+     - DRAIN_TIMEOUT
+     - an aborted attempt's transactions outstanding past DRAIN_TIMEOUT
+   * - 17
+     - LOAD_EXTENT
+     - a LOAD address outside its extent
+   * - 18
+     - TRAILER
+     - trailer modulus index or log N mismatch
+   * - 19
+     - SCRUB_DED
+     - block error: scrub found a double error
+   * - 20
+     - MOD_DED
+     - modulus table double error
+   * - 21
+     - CPL_WRITE
+     - queue error: completion record writes exhausted
+   * - 22
+     - DESC_READ
+     - queue error: descriptor read error responses, refetches exhausted
+
+Abort, fence and retry
+----------------------
+
+On the first uncorrected error of a job attempt the job is aborted. Within 64
+cycles of the error no unit starts new work for it, no new AR or AW of the
+job is presented, and every W beat of the job carries WSTRB zero. An AR, an
+AW and a W beat per port that were already presented when the abort came may
+still complete, as AXI requires; the read data is discarded and the rest of
+that AW's burst goes out with WSTRB zero. An aborted job never writes outside
+its own write window.
+
+When every unit has dropped the job and every AXI transaction of the attempt
+has completed, the job is restarted from step 0 in the same region if its
+retries so far are below RETRY_LIMIT, and RETRIES counts it. The new
+attempt's first write waits until every write of the aborted attempt has been
+acknowledged. Otherwise the job retires with status FAULT and a fault record
+is pushed. If transactions of an aborted attempt are still outstanding
+DRAIN_TIMEOUT cycles after the abort, the job retires FAULT (cause
+DRAIN_TIMEOUT) without retry, and its job-table entry stays out of use until
+they complete or the block is reset. Other jobs and queues are not stalled by
+any of this.
+
+The watchdog counts the cycles in which a step of the job is running without
+the job finishing a limb, restarting at every limb finished. Time spent
+queued behind other jobs does not count. Reaching the budget (WDOG_BUDGET or
+WDOG_DEFAULT) is an uncorrected error (cause WATCHDOG).
+
+Fault records
+-------------
+
+The fault-record queue holds 32 records. A record is pushed for every job
+that retires FAULT, every queue error and every block error; when the queue
+is full the record is dropped and counted in FAULT_COUNT. Its words are
+listed below.
+
+.. list-table:: Fault record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - QUEUE
+   * - 0
+     - 4
+     - HAS_JOB
+   * - 0
+     - 15:8
+     - CAUSE
+   * - 0
+     - 19:16
+     - UNIT (1 command, 2 load, 3 store, 4 scratchpad, 5 NTT, 6 vector,
+       7 automorphism, 8 basis conversion, 9 integrity)
+   * - 0
+     - 23:20
+     - STEP
+   * - 0
+     - 30:24
+     - LIMB
+   * - 1
+     - 15:0
+     - RING_INDEX
+   * - 1
+     - 19:16
+     - ATTEMPTS
+   * - 2
+     - 31:0
+     - JOB_TAG
+   * - 3, 4
+     - 63:0
+     - DETAIL
+
+Interrupt
+=========
+
+``irq_o`` is high while any bit of IRQ_STATUS is set together with its bit
+in IRQ_ENABLE. It is registered, so it follows the cause by one cycle.
+
+Ordering
+========
+
+The rules below fix the outcome wherever requests meet on one address or
+resource.
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+
+   * - Where requests meet
+     - Outcome
+   * - two jobs writing one memory address
+     - order free; each job writes only inside its own window
+   * - a LOAD of one job and a STORE of another on one address
+     - order free
+   * - steps of one job with no declared dependency on one slot
+     - order free, within the job's region only
+   * - DR_TAIL written while the queue runs
+     - the new descriptors are eligible from the cycle after the access;
+       no descriptor at or past the old tail is fetched before it
+   * - software writing a descriptor between DR_HEAD and DR_TAIL
+     - not allowed; the fetched contents are unspecified
+   * - ring base or size written while the queue is enabled or holds jobs
+     - refused with PSLVERR
+   * - completion ring full
+     - the queue stops retiring until CR_HEAD moves, other queues go on
+   * - CR_HEAD written in the cycle a record is acknowledged
+     - both take effect; fullness is computed from the new values
+   * - modulus or seed table written while a job uses the modulus
+     - not allowed; results of that job are unspecified
+   * - QUEUE_FAILED cleared while a WAIT_PREV job waits
+     - the bit is sampled when the job's predecessors have all retired
+   * - scratchpad clients on one bank in one cycle
+     - whole requests are granted in rotating priority; an ungranted
+       request waits, and every client is served within a bounded time
+   * - error events of several units in one cycle
+     - all are taken; the one from the lowest unit number is the cause
+       reported
+
+Internal interfaces
+===================
+
+The structs named here are defined in ``vz_pkg``. Every interface is
+synchronous to ``clk_i``. A pulse is valid for one cycle.
+
+Dispatch and progress
+---------------------
+
+The command processor drives one ``step_cmd_t`` bus with a valid bit per
+execution unit (load, store, NTT, vector, automorphism, basis conversion) and
+takes a ready bit from each; a command moves when both are high, at most one
+per cycle. The command carries the job entry, attempt, step index, queue, log
+N, region base page and size in slots, the write window and the raw 16-word
+step record. Each unit queues commands internally.
+
+A unit reports a step's start (``unit_prog_t.start``, once per step, when it
+begins the step) and every limb finished (``unit_prog_t.limb``, in
+increasing limb order, only after every check of the limb passed). A unit
+that waits on a producer drives ``prog_query_t`` with the producer's job and
+step and reads, in the same cycle, the number of producer limbs finished in
+the current attempt on ``prog_count``. A step whose job is aborted is
+dropped without start or limb reports.
+
+Modulus lookups
+---------------
+
+A unit reads modulus entry ``index`` by a ``mod_rd_req_t`` pulse and gets
+``mod_rd_rsp_t`` one cycle later, with ``ded`` set on an uncorrectable entry.
+Lookups may be issued every cycle.
+
+Scratchpad clients
+------------------
+
+A client presents ``spad_rd_req_t`` or ``spad_wr_req_t`` with ``valid``, a
+per-bank enable, a physical row per bank and, for writes, a data word per
+bank. Rows and banks are computed with ``vz_skew_bank`` and ``vz_spad_row``
+from the region-relative address. The grant comes in the same cycle,
+combinationally from the requests, and covers the whole request; a client
+keeps an ungranted request presented or replaces it. Read data returns in
+``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3) cycles after the grant, per
+bank, with ``poison`` set on a double error. A read granted at least
+``SpadWrToRd`` (2) cycles after the grant of a write to the same word returns
+the written data. The request valid must not depend on the grant.
+
+Job state
+---------
+
+Each unit drives ``busy[j]`` while it holds any work of entry j: queued or
+running steps and, for the load and store engines, AXI transactions of any
+attempt. The integrity unit drives ``abort_mask[j]`` from the first
+uncorrected error of the entry's attempt until the entry restarts or
+retires. Units stop starting work of a masked entry within the abort bound,
+drop its queued commands and release ``busy[j]`` when it has left their
+pipelines.
+
+The command processor pulses ``job_start_t`` when an attempt starts (entry,
+attempt, queue, ring index, tag, watchdog budget), drives ``job_active[j]``
+while a step of the entry has started and not finished, and pulses
+``job_progress[j]`` on every limb finished. When every step has finished and
+the store engine's ``busy[j]`` is low, it sends ``close_req_t``; the integrity
+unit answers ``close_rsp_t`` in the next cycle, with ``ok`` only if no
+uncorrected error of that attempt was taken on or before the request cycle.
+The integrity unit pulses ``retry_t`` to restart an aborted entry from step 0
+with the next attempt number, or ``job_fault_t`` to retire it FAULT, with
+``quarantine`` when the drain timeout expired. An entry is reused only when
+it has retired and no unit is busy with it.
+
+Errors
+------
+
+Each unit drives one ``err_event_t`` port and reports only the first error of
+each job attempt; errors without a job clear ``has_job``. Events whose
+attempt is not the entry's current attempt are dropped by the integrity unit.
+The store engine releases ``busy[j]`` only after any B error of the entry has
+been reported. Correctable ECC errors are counted through ``ecc_corr`` (the
+number corrected in the cycle, per source).
+
+Descriptor and completion traffic
+---------------------------------
+
+The command processor requests a descriptor fetch with ``desc_req_t``
+(fetch slot 0 to 3 and address) under valid and ready. The load engine
+returns the 16 beats on ``desc_beat_t`` in order, with ``err`` set on a beat
+that had an error response, and the command processor takes every beat
+without backpressure. Completion records go to the store engine as
+``cpl_req_t`` under valid and ready, at most one outstanding per queue, and
+its B response comes back as ``cpl_rsp_t`` with ``ok`` for OKAY.
+
+Seed writes
+-----------
+
+SEED_DATA writes reach the NTT unit as ``seed_wr_t`` pulses. The NTT unit
+reports a seed-table double error with ``seed_ded_t``, and the command
+processor clears VALID of that modulus.

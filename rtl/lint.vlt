@@ -1,0 +1,5 @@
+// =============================================================================
+// lint.vlt : Verilator lint waivers for the shipped build
+// =============================================================================
+
+`verilator_config
