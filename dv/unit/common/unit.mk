@@ -1,0 +1,12 @@
+# =============================================================================
+# unit.mk : SECDED, FIFO and address generator unit test
+# =============================================================================
+
+COMMON_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) dv/unit/common/tb_vz_common.sv
+
+.PHONY: test-common
+
+test-common:
+	mkdir -p $(BUILD)/common
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_vz_common -Mdir $(BUILD)/common -o Vtb_vz_common $(COMMON_SRC)
+	$(BUILD)/common/Vtb_vz_common $(VL_RUN)

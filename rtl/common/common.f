@@ -1,0 +1,9 @@
+rtl/common/vz_rst_sync.sv
+rtl/common/vz_ram_1r1w.sv
+rtl/common/vz_ram_sp.sv
+rtl/common/vz_fifo.sv
+rtl/common/vz_secded_enc.sv
+rtl/common/vz_secded_dec.sv
+rtl/common/vz_agu.sv
+rtl/common/vz_modmul_mul16.sv
+rtl/common/vz_modmul.sv

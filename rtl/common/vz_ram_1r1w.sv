@@ -1,0 +1,47 @@
+// =============================================================================
+// vz_ram_1r1w.sv : one-read one-write RAM wrapper
+// =============================================================================
+
+module vz_ram_1r1w #(
+  parameter int unsigned Depth = 32,
+  parameter int unsigned Width = 32,
+
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic             clk_i,
+
+  // write port
+  input  logic             wr_en_i,
+  input  logic [AddrW-1:0] wr_addr_i,
+  input  logic [Width-1:0] wr_data_i,
+
+  // read port
+  input  logic             rd_en_i,
+  input  logic [AddrW-1:0] rd_addr_i,
+  output logic [Width-1:0] rd_data_o
+);
+
+  logic [Width-1:0] mem[Depth];
+
+  // read before write on the same address returns the old word
+  always_ff @(posedge clk_i) begin
+    if (wr_en_i) begin
+      mem[wr_addr_i] <= wr_data_i;
+    end
+    if (rd_en_i) begin
+      rd_data_o <= mem[rd_addr_i];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_wr_addr: assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < Depth);
+  a_rd_addr: assert property (@(posedge clk_i) rd_en_i |-> 32'(rd_addr_i) < Depth);
+  // verilog_format: on
+`endif
+
+endmodule
