@@ -1,0 +1,1161 @@
+// =============================================================================
+// tb_vz_store.sv : store engine unit testbench
+// =============================================================================
+
+module tb_vz_store;
+
+  import vz_pkg::*;
+
+  localparam int unsigned Ports = AxiPorts;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned MaxBLat = 60;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  step_cmd_t                step_cmd;
+  logic                     step_valid;
+  logic                     step_ready;
+  unit_prog_t               unit_prog;
+  prog_query_t              prog_query;
+  logic [LimbW-1:0]         prog_count;
+  mod_rd_req_t              mod_req;
+  mod_rd_rsp_t              mod_rsp;
+  logic [NumJobs-1:0]       abort_mask;
+  logic [NumJobs-1:0]       busy;
+  err_event_t               err_event;
+  cpl_req_t                 cpl_req;
+  logic                     cpl_ready;
+  cpl_rsp_t                 cpl_rsp;
+  spad_rd_req_t             spad_req;
+  logic                     spad_gnt;
+  spad_rd_rsp_t             spad_rsp;
+  axi_ax_t [Ports-1:0]      aw;
+  logic    [Ports-1:0]      aw_valid;
+  logic    [Ports-1:0]      aw_ready;
+  axi_w_t  [Ports-1:0]      w;
+  logic    [Ports-1:0]      w_valid;
+  logic    [Ports-1:0]      w_ready;
+  axi_b_t  [Ports-1:0]      b;
+  logic    [Ports-1:0]      b_valid;
+  logic    [Ports-1:0]      b_ready;
+
+  vz_store dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .step_cmd_i      (step_cmd),
+    .step_valid_i    (step_valid),
+    .step_ready_o    (step_ready),
+    .unit_prog_o     (unit_prog),
+    .prog_query_o    (prog_query),
+    .prog_count_i    (prog_count),
+    .mod_rd_req_o    (mod_req),
+    .mod_rd_rsp_i    (mod_rsp),
+    .abort_mask_i    (abort_mask),
+    .busy_o          (busy),
+    .err_event_o     (err_event),
+    .cpl_req_i       (cpl_req),
+    .cpl_req_ready_o (cpl_ready),
+    .cpl_rsp_o       (cpl_rsp),
+    .spad_rd_req_o   (spad_req),
+    .spad_rd_gnt_i   (spad_gnt),
+    .spad_rd_rsp_i   (spad_rsp),
+    .aw_o            (aw),
+    .aw_valid_o      (aw_valid),
+    .aw_ready_i      (aw_ready),
+    .w_o             (w),
+    .w_valid_o       (w_valid),
+    .w_ready_i       (w_ready),
+    .b_i             (b),
+    .b_valid_i       (b_valid),
+    .b_ready_o       (b_ready)
+  );
+
+  longint unsigned cycle = 0;
+  int              n_pass = 0;
+  int              n_fail = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("watchdog expired at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference functions, written from the specification
+  // ===========================================================================
+
+  function automatic bit [BankW-1:0] ref_bank(input bit [RelAddrW-1:0] a);
+    bit p_odd = 0;
+    bit p_even = 0;
+    for (int i = 7; i < RelAddrW; i++) begin
+      if (i % 2 == 1) p_odd ^= a[i];
+      else p_even ^= a[i];
+    end
+    return {a[6] ^ p_odd, a[5] ^ p_even, a[4:0]};
+  endfunction
+
+  function automatic bit [31:0] spad_word(input int unsigned row, input int unsigned bank);
+    bit [31:0] x;
+    x = (row * 32'h9E37_79B1) ^ (bank * 32'h85EB_CA77) ^ 32'h5bd1_e995;
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B_3C6D;
+    x = x ^ (x >> 12);
+    x = x * 32'h297A_2D39;
+    x = x ^ (x >> 15);
+    return x;
+  endfunction
+
+  function automatic bit [31:0] region_word(input int unsigned page, input bit [RelAddrW-1:0] a);
+    int unsigned row;
+    row = ((page * 32) + (a >> 7)) & 32'h7fff;
+    return spad_word(row, ref_bank(a));
+  endfunction
+
+  function automatic bit [31:0] agu_next(input bit [31:0] idx, input bit [31:0] incr,
+                                         input int mode, input int rc, input bit [31:0] mod_len);
+    bit [32:0] s;
+    bit [31:0] mask;
+    bit [31:0] ri;
+    bit [31:0] rn;
+    bit [31:0] sum;
+    case (mode)
+      1: begin
+        s = {1'b0, idx} + {1'b0, incr};
+        if (s >= {1'b0, mod_len}) s = s - {1'b0, mod_len};
+        return s[31:0];
+      end
+      2: begin
+        mask = (rc >= 32) ? 32'hffff_ffff : ((32'd1 << rc) - 1);
+        ri = 0;
+        rn = 0;
+        for (int i = 0; i < rc; i++) begin
+          ri[rc-1-i] = idx[i];
+          rn[rc-1-i] = incr[i];
+        end
+        sum = (ri + rn) & mask;
+        ri  = 0;
+        for (int i = 0; i < rc; i++) ri[i] = sum[rc-1-i];
+        return (idx & ~mask) | ri;
+      end
+      default: return idx + incr;
+    endcase
+  endfunction
+
+  // moduli: odd, between 2^17 and 2^32, of varied bit length
+  function automatic bit [31:0] mod_q(input int m);
+    return (32'd1 << (17 + (m % 15))) + 32'(2 * ((m * 7919) % 1000)) + 32'd1;
+  endfunction
+
+  function automatic bit [5:0] bit_len(input bit [31:0] q);
+    for (int i = 31; i >= 0; i--) if (q[i]) return 6'(i + 1);
+    return 0;
+  endfunction
+
+  function automatic bit [32:0] mod_mu(input int m);
+    bit [127:0] num;
+    num = 128'd1 << (2 * bit_len(mod_q(m)));
+    return 33'(num / 128'(mod_q(m)));
+  endfunction
+
+  // ===========================================================================
+  // Scratchpad read port model
+  // ===========================================================================
+
+  int unsigned grant_pct = 80;
+  bit          grant_roll;
+  bit          poison_on = 0;
+  int unsigned poison_row = 0;
+
+  logic [2:0]                              sp_v;
+  logic [NumBanks-1:0]                     sp_en  [3];
+  logic [NumBanks-1:0][SpadRowW-1:0]       sp_row [3];
+
+  assign spad_gnt = spad_req.valid && grant_roll;
+
+  always @(posedge clk) begin
+    grant_roll <= ($urandom_range(99) < grant_pct);
+    sp_v       <= {sp_v[1:0], spad_gnt};
+    sp_en[0]   <= spad_req.en;
+    sp_row[0]  <= spad_req.row;
+    sp_en[1]   <= sp_en[0];
+    sp_row[1]  <= sp_row[0];
+    sp_en[2]   <= sp_en[1];
+    sp_row[2]  <= sp_row[1];
+  end
+
+  always_comb begin
+    spad_rsp       = '0;
+    spad_rsp.valid = sp_v[2];
+    for (int bk = 0; bk < NumBanks; bk++) begin
+      if (sp_v[2] && sp_en[2][bk]) begin
+        spad_rsp.data[bk]   = spad_word(sp_row[2][bk], bk);
+        spad_rsp.poison[bk] = poison_on && (sp_row[2][bk] == SpadRowW'(poison_row)) && (bk == 37);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Modulus table and producer progress
+  // ===========================================================================
+
+  bit          ded_on = 0;
+  int unsigned ded_index = 0;
+  int unsigned prod_count = 64;
+
+  assign prog_count = LimbW'(prod_count);
+
+  always @(posedge clk) begin
+    mod_rsp.valid           <= mod_req.valid;
+    mod_rsp.ded             <= ded_on && (mod_req.index == ModIdxW'(ded_index));
+    mod_rsp.entry.q         <= mod_q(mod_req.index);
+    mod_rsp.entry.mu        <= mod_mu(mod_req.index);
+    mod_rsp.entry.k         <= bit_len(mod_q(mod_req.index));
+    mod_rsp.entry.max_log_n <= 5'd16;
+    mod_rsp.entry.valid     <= 1'b1;
+  end
+
+  // ===========================================================================
+  // AXI write memory
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned addr;
+    int              len;
+    int              id;
+  } aw_rec_t;
+
+  typedef struct {
+    bit [511:0] data;
+    bit [63:0]  strb;
+    bit         last;
+  } w_rec_t;
+
+  typedef struct {
+    int              id;
+    bit [1:0]        resp;
+    longint unsigned due;
+  } b_rec_t;
+
+  aw_rec_t aw_q0[$], aw_q1[$], aw_q2[$], aw_q3[$];
+  w_rec_t w_q0[$], w_q1[$], w_q2[$], w_q3[$];
+  b_rec_t b_q0[$], b_q1[$], b_q2[$], b_q3[$];
+  bit [511:0] mem [longint unsigned];
+  bit [1:0]   err_at [longint unsigned];
+  int unsigned aw_pct = 75;
+  int unsigned w_pct = 80;
+  bit          aw_hold = 0;
+  int unsigned b_lat = MaxBLat;
+
+  // presented AWs, for fence and window checks
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned at;
+    int              port;
+  } aw_log_t;
+
+  aw_log_t aw_log[$];
+  int      w_late_strb = 0;
+  longint unsigned fence_from = 64'hffff_ffff_ffff_ffff;
+
+  task automatic slave_port(input int p, ref aw_rec_t awq[$], ref w_rec_t wq[$], ref b_rec_t bq[$]);
+    aw_rec_t a;
+    w_rec_t  beat;
+    b_rec_t  r;
+    int      pick;
+    int      n;
+    bit [1:0] resp;
+    if (aw_valid[p] && aw_ready[p]) begin
+      awq.push_back('{addr: aw[p].addr, len: aw[p].len, id: aw[p].id});
+      check(aw[p].size == 3'd6 && aw[p].burst == 2'b01, "AW size and burst");
+      check(aw[p].len == 8'd0 || aw[p].addr[9:0] == 0, "data burst on a 1 KiB boundary");
+    end
+    if (w_valid[p] && w_ready[p]) begin
+      wq.push_back('{data: w[p].data, strb: w[p].strb, last: w[p].last});
+    end
+    while (awq.size() != 0 && wq.size() >= awq[0].len + 1) begin
+      a    = awq.pop_front();
+      resp = err_at.exists(a.addr) ? err_at[a.addr] : AxiRespOkay;
+      for (int i = 0; i <= a.len; i++) begin
+        beat = wq.pop_front();
+        check(beat.last == (i == a.len), "WLAST on the last beat only");
+        if (resp == AxiRespOkay) begin
+          longint unsigned key = (a.addr >> 6) + i;
+          bit [511:0] old = mem.exists(key) ? mem[key] : '0;
+          for (int k = 0; k < 64; k++) begin
+            if (beat.strb[k]) old[8*k+:8] = beat.data[8*k+:8];
+          end
+          if (beat.strb != 0) mem[key] = old;
+        end
+      end
+      bq.push_back('{id: a.id, resp: resp, due: cycle + 1 + $urandom_range(b_lat)});
+    end
+    if (b_valid[p] && b_ready[p]) begin
+      b_valid[p] <= 1'b0;
+    end
+    if (!b_valid[p] || b_ready[p]) begin
+      n = 0;
+      pick = -1;
+      for (int i = 0; i < bq.size(); i++) begin
+        if (bq[i].due <= cycle) begin
+          n++;
+          if ($urandom_range(n - 1) == 0) pick = i;
+        end
+      end
+      if (pick >= 0) begin
+        r = bq[pick];
+        bq.delete(pick);
+        b_valid[p]  <= 1'b1;
+        b[p].id     <= AxiIdW'(r.id);
+        b[p].resp   <= r.resp;
+      end
+    end
+    aw_ready[p] <= !aw_hold && ($urandom_range(99) < aw_pct);
+    w_ready[p]  <= ($urandom_range(99) < w_pct);
+  endtask
+
+  logic [Ports-1:0] aw_wait_q;
+  logic [Ports-1:0] w_wait_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // the memory shares the reset, so nothing issued before it is answered
+      b_valid  <= '0;
+      aw_ready <= '0;
+      w_ready  <= '0;
+      aw_q0.delete();
+      aw_q1.delete();
+      aw_q2.delete();
+      aw_q3.delete();
+      w_q0.delete();
+      w_q1.delete();
+      w_q2.delete();
+      w_q3.delete();
+      b_q0.delete();
+      b_q1.delete();
+      b_q2.delete();
+      b_q3.delete();
+    end else begin
+      slave_port(0, aw_q0, w_q0, b_q0);
+      slave_port(1, aw_q1, w_q1, b_q1);
+      slave_port(2, aw_q2, w_q2, b_q2);
+      slave_port(3, aw_q3, w_q3, b_q3);
+      for (int p = 0; p < Ports; p++) begin
+        if (aw_valid[p] && !aw_wait_q[p]) begin
+          aw_log.push_back('{addr: aw[p].addr, at: cycle, port: p});
+        end
+        if (w_valid[p] && !w_wait_q[p] && (cycle >= fence_from) && (w[p].strb != 0)) begin
+          w_late_strb++;
+        end
+      end
+    end
+    aw_wait_q <= aw_valid & ~aw_ready;
+    w_wait_q  <= w_valid & ~w_ready;
+  end
+
+  // ===========================================================================
+  // Progress, error and completion monitors
+  // ===========================================================================
+
+  int              limbs_seen [NumJobs];
+  int              starts_seen [NumJobs];
+  longint unsigned last_limb_at [NumJobs];
+  err_event_t      events[$];
+  longint unsigned event_at [NumJobs];
+  longint unsigned busy_fell_at [NumJobs];
+  cpl_rsp_t        cpl_seen[$];
+  logic [NumJobs-1:0] busy_q;
+
+  always @(posedge clk) begin
+    busy_q <= busy;
+    if (rst_n) begin
+      if (unit_prog.limb.valid) begin
+        limbs_seen[unit_prog.limb.job]++;
+        last_limb_at[unit_prog.limb.job] = cycle;
+      end
+      if (unit_prog.start.valid) begin
+        starts_seen[unit_prog.start.job]++;
+      end
+      if (err_event.valid) begin
+        events.push_back(err_event);
+        event_at[err_event.job] = cycle;
+      end
+      for (int j = 0; j < NumJobs; j++) begin
+        if (busy_q[j] && !busy[j]) busy_fell_at[j] = cycle;
+      end
+      if (cpl_rsp.valid) begin
+        cpl_seen.push_back(cpl_rsp);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Steps and the reference model
+  // ===========================================================================
+
+  typedef struct {
+    int              job;
+    int              attempt;
+    int              step;
+    int              queue;
+    int              log_n;
+    int              page;
+    int              slots;
+    longint unsigned wbase;
+    int unsigned     wlen_kib;
+    int              limbs;
+    int              first_mod;
+    bit              has_prod;
+    int              producer;
+    bit              sync_whole;
+    bit              granule;
+    int              mem_mode;
+    int              reg_mode;
+    int              mem_rc;
+    int              reg_rc;
+    longint unsigned mem_base;
+    bit [31:0]       mem_index;
+    bit [31:0]       mem_incr;
+    bit [31:0]       mem_mod_len;
+    bit [31:0]       reg_base;
+    bit [31:0]       reg_index;
+    bit [31:0]       reg_incr;
+    bit [31:0]       reg_mod_len;
+  } tb_step_t;
+
+  typedef struct {
+    longint unsigned addr;
+    bit              trailer;
+    int              limb;
+    bit [31:0]       blk;
+  } burst_t;
+
+  function automatic tb_step_t default_step(input int job);
+    tb_step_t s;
+    s.job         = job;
+    s.attempt     = 1;
+    s.step        = 2;
+    s.queue       = job % NumQueues;
+    s.log_n       = 12;
+    s.page        = 4 * job;
+    s.slots       = 4;
+    s.wbase       = 64'h0001_0000_0000 + (longint'(job) << 24);
+    s.wlen_kib    = 4096;
+    s.limbs       = 2;
+    s.first_mod   = job;
+    s.has_prod    = 0;
+    s.producer    = 0;
+    s.sync_whole  = 0;
+    s.granule     = 0;
+    s.mem_mode    = 0;
+    s.reg_mode    = 0;
+    s.mem_rc      = 0;
+    s.reg_rc      = 0;
+    s.mem_base    = s.wbase;
+    s.mem_index   = 0;
+    s.mem_incr    = 17;
+    s.mem_mod_len = 32'hffff_ffff;
+    s.reg_base    = 0;
+    s.reg_index   = 0;
+    s.reg_incr    = 16;
+    s.reg_mod_len = 32'hffff_ffff;
+    return s;
+  endfunction
+
+  function automatic step_cmd_t make_cmd(input tb_step_t s);
+    step_cmd_t c;
+    xfer_rec_t r;
+    r                     = '0;
+    r.common.opcode       = OpStore;
+    r.common.producer     = StepW'(s.producer);
+    r.common.has_producer = s.has_prod;
+    r.common.sync_whole   = s.sync_whole;
+    r.common.limb_count   = LimbW'(s.limbs);
+    r.common.first_mod    = ModIdxW'(s.first_mod);
+    r.granule_burst       = s.granule;
+    r.mem_mode            = 2'(s.mem_mode);
+    r.reg_mode            = 2'(s.reg_mode);
+    r.mem_rc_bits         = 5'(s.mem_rc);
+    r.reg_rc_bits         = 5'(s.reg_rc);
+    r.mem_base_lo         = s.mem_base[31:0];
+    r.mem_base_hi         = s.mem_base[47:32];
+    r.mem_index           = s.mem_index;
+    r.mem_incr            = s.mem_incr;
+    r.mem_mod_len         = s.mem_mod_len;
+    r.reg_base            = s.reg_base;
+    r.reg_index           = s.reg_index;
+    r.reg_incr            = s.reg_incr;
+    r.reg_mod_len         = s.reg_mod_len;
+    c                     = '0;
+    c.job                 = JobW'(s.job);
+    c.attempt             = AttemptW'(s.attempt);
+    c.step                = StepW'(s.step);
+    c.queue               = QueueW'(s.queue);
+    c.log_n               = LogNW'(s.log_n);
+    c.region_base         = PageW'(s.page);
+    c.region_slots        = SlotW'(s.slots);
+    c.window_base         = AxiAddrW'(s.wbase);
+    c.window_len_kib      = s.wlen_kib;
+    c.rec                 = rec_words_t'(r);
+    return c;
+  endfunction
+
+  // bursts of a step in issue order, up to the first failing check
+  task automatic model_step(input tb_step_t s, output burst_t bursts[$], output int fail_limb,
+                            output int fail_cause);
+    int unsigned     n = 1 << s.log_n;
+    int unsigned     nb = n / 256;
+    bit [31:0]       mi = s.mem_index;
+    bit [31:0]       ri = s.reg_index;
+    longint unsigned lim_blk = longint'(s.slots) * nb;
+    longint unsigned wend = (s.wbase >> 10) + s.wlen_kib;
+    longint unsigned a;
+    longint unsigned blk;
+    bursts.delete();
+    fail_limb  = -1;
+    fail_cause = 0;
+    for (int i = 0; i < s.limbs; i++) begin
+      for (int bi = 0; bi <= nb; bi++) begin
+        bit trl = (bi == nb);
+        if (s.granule) begin
+          a   = s.mem_base + (longint'(mi) << 10);
+          blk = longint'(s.reg_base) + ri;
+        end else begin
+          a   = s.mem_base + (longint'(mi) << 10) + (longint'(bi) << 10);
+          blk = longint'(s.reg_base) + ri + bi;
+        end
+        if (ded_on && !trl && bi == 0 && (s.first_mod + i) == ded_index) begin
+          fail_limb  = i;
+          fail_cause = CauseModDed;
+          return;
+        end
+        if (!trl && (s.granule || bi == 0)) begin
+          longint unsigned g0 = s.granule ? blk : longint'(s.reg_base) + ri;
+          if (g0 + (s.granule ? 1 : nb) > lim_blk) begin
+            fail_limb  = i;
+            fail_cause = CauseRegion;
+            return;
+          end
+        end
+        if ((a >> 10) < (s.wbase >> 10) || (a >> 10) >= wend || a >= (64'd1 << 48)) begin
+          fail_limb  = i;
+          fail_cause = CauseWindow;
+          return;
+        end
+        bursts.push_back('{addr: a, trailer: trl, limb: i, blk: 32'(blk)});
+        if (s.granule) begin
+          mi = agu_next(mi, s.mem_incr, s.mem_mode, s.mem_rc, s.mem_mod_len);
+          if (!trl) ri = agu_next(ri, s.reg_incr, s.reg_mode, s.reg_rc, s.reg_mod_len);
+        end
+      end
+      if (!s.granule) begin
+        mi = agu_next(mi, s.mem_incr, s.mem_mode, s.mem_rc, s.mem_mod_len);
+        ri = agu_next(ri, s.reg_incr, s.reg_mode, s.reg_rc, s.reg_mod_len);
+      end
+    end
+  endtask
+
+  // expected memory beats of the model bursts
+  task automatic expect_beats(input tb_step_t s, input burst_t bursts[$],
+                              output bit [511:0] exp[longint unsigned]);
+    int unsigned     n = 1 << s.log_n;
+    longint unsigned csum;
+    bit [63:0]       q;
+    int              j;
+    bit [511:0]      beat;
+    exp.delete();
+    csum = 0;
+    j    = 0;
+    foreach (bursts[k]) begin
+      if (!bursts[k].trailer) begin
+        for (int t = 0; t < BurstBeats; t++) begin
+          for (int o = 0; o < BeatWords; o++) begin
+            bit [RelAddrW-1:0] rel = RelAddrW'((longint'(bursts[k].blk) << 8) + 16 * t + o);
+            bit [31:0] x = region_word(s.page, rel);
+            beat[32*o +: 32] = x;
+            q = 64'(mod_q(s.first_mod + bursts[k].limb));
+            csum = (csum + (longint'(j + 1) * x) % q) % q;
+            j++;
+          end
+          exp[(bursts[k].addr>>6)+t] = beat;
+        end
+      end else begin
+        beat        = '0;
+        beat[31:0]  = 32'(csum);
+        beat[37:32] = 6'(s.first_mod + bursts[k].limb);
+        beat[44:40] = 5'(s.log_n);
+        exp[bursts[k].addr >> 6] = beat;
+        check(j == n, "model limb length");
+        csum = 0;
+        j    = 0;
+      end
+    end
+  endtask
+
+  task automatic send_step(input tb_step_t s);
+    step_cmd   <= make_cmd(s);
+    step_valid <= 1'b1;
+    @(posedge clk);
+    while (!step_ready) @(posedge clk);
+    step_valid <= 1'b0;
+  endtask
+
+  task automatic wait_idle(input int job);
+    repeat (4) @(posedge clk);
+    while (busy[job]) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic compare_mem(input bit [511:0] exp[longint unsigned], input string what);
+    int bad = 0;
+    foreach (exp[k]) begin
+      if (!mem.exists(k) || mem[k] !== exp[k]) begin
+        if (bad < 3) $display("  mismatch at 0x%0h", k << 6);
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d beats wrong", what, bad, exp.size()));
+  endtask
+
+  function automatic int count_events(input int job, input int cause);
+    int c = 0;
+    foreach (events[i]) if (events[i].job == job && events[i].cause == cause) c++;
+    return c;
+  endfunction
+
+  // run one step that is expected to complete and compare its memory image
+  task automatic run_good(input tb_step_t s, input string what);
+    burst_t     bursts[$];
+    int         fl;
+    int         fc;
+    bit [511:0] exp[longint unsigned];
+    model_step(s, bursts, fl, fc);
+    check(fl < 0, {what, ": model expects no check failure"});
+    expect_beats(s, bursts, exp);
+    limbs_seen[s.job]  = 0;
+    starts_seen[s.job] = 0;
+    send_step(s);
+    wait_idle(s.job);
+    check(starts_seen[s.job] == 1, {what, ": one start report"});
+    check(limbs_seen[s.job] == s.limbs, $sformatf(
+          "%s: %0d limb reports of %0d", what, limbs_seen[s.job], s.limbs));
+    compare_mem(exp, what);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic t_modifiers();
+    tb_step_t s;
+
+    s = default_step(1);
+    run_good(s, "granule 0 linear");
+
+    s = default_step(2);
+    s.mem_mode    = 1;
+    s.mem_index   = 17;
+    s.mem_incr    = 51;
+    s.mem_mod_len = 68;
+    s.reg_mode    = 1;
+    s.reg_index   = 16;
+    s.reg_incr    = 32;
+    s.reg_mod_len = 64;
+    s.limbs       = 3;
+    run_good(s, "granule 0 modulo");
+
+    s = default_step(3);
+    s.mem_mode = 2;
+    s.mem_rc   = 7;
+    s.mem_incr = 64;
+    s.reg_mode = 2;
+    s.reg_rc   = 6;
+    s.reg_incr = 32;
+    s.limbs    = 3;
+    s.slots    = 4;
+    run_good(s, "granule 0 reverse carry");
+
+    s = default_step(4);
+    s.granule = 1;
+    s.mem_incr = 1;
+    s.reg_incr = 1;
+    run_good(s, "granule 1 linear");
+
+    s = default_step(5);
+    s.granule     = 1;
+    s.mem_mode    = 1;
+    s.mem_index   = 3;
+    s.mem_incr    = 5;
+    s.mem_mod_len = 34;
+    s.reg_mode    = 1;
+    s.reg_index   = 7;
+    s.reg_incr    = 3;
+    s.reg_mod_len = 32;
+    s.slots       = 2;
+    run_good(s, "granule 1 modulo");
+
+    s = default_step(6);
+    s.granule  = 1;
+    s.mem_mode = 2;
+    s.mem_rc   = 6;
+    s.mem_incr = 32;
+    s.reg_mode = 2;
+    s.reg_rc   = 5;
+    s.reg_incr = 16;
+    s.slots    = 2;
+    run_good(s, "granule 1 reverse carry");
+
+    s = default_step(7);
+    s.log_n    = 13;
+    s.limbs    = 2;
+    s.mem_incr = 33;
+    s.reg_incr = 32;
+    s.page     = 40;
+    run_good(s, "granule 0 at 2^13");
+  endtask
+
+  task automatic t_chain();
+    tb_step_t        s;
+    burst_t          bursts[$];
+    int              fl;
+    int              fc;
+    bit [511:0]      exp[longint unsigned];
+    longint unsigned raised [4];
+    int              early = 0;
+    s = default_step(8);
+    s.has_prod = 1;
+    s.producer = 1;
+    s.limbs    = 3;
+    model_step(s, bursts, fl, fc);
+    expect_beats(s, bursts, exp);
+    prod_count = 0;
+    aw_log.delete();
+    limbs_seen[8] = 0;
+    send_step(s);
+    repeat (5) @(posedge clk);
+    check(prog_query.job == 8 && prog_query.step == 1, "producer query");
+    for (int i = 0; i < 3; i++) begin
+      repeat (300) @(posedge clk);
+      prod_count = i + 1;
+      raised[i] = cycle;
+    end
+    wait_idle(8);
+    foreach (aw_log[k]) begin
+      foreach (bursts[m]) begin
+        if (bursts[m].addr == aw_log[k].addr && aw_log[k].at <= raised[bursts[m].limb]) early++;
+      end
+    end
+    check(early == 0, $sformatf("chained limbs wait for the producer (%0d early)", early));
+    check(limbs_seen[8] == 3, "chained step reports every limb");
+    compare_mem(exp, "chained step");
+    prod_count = 64;
+  endtask
+
+  task automatic t_check_fail(input string what, input tb_step_t s, input int cause);
+    burst_t          bursts[$];
+    int              fl;
+    int              fc;
+    bit [511:0]      exp[longint unsigned];
+    int              outside = 0;
+    longint unsigned wend = s.wbase + (longint'(s.wlen_kib) << 10);
+    model_step(s, bursts, fl, fc);
+    check(fc == cause, {what, ": model fails with the expected cause"});
+    expect_beats(s, bursts, exp);
+    events.delete();
+    aw_log.delete();
+    limbs_seen[s.job] = 0;
+    send_step(s);
+    // the integrity unit answers the event with the abort mask
+    while (count_events(s.job, cause) == 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    abort_mask[s.job] <= 1'b1;
+    wait_idle(s.job);
+    abort_mask[s.job] <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(count_events(s.job, cause) == 1 && events.size() == 1, $sformatf(
+          "%s: one event of cause %0d (%0d events)", what, cause, events.size()));
+    check(events[0].limb == fl && events[0].step == s.step && events[0].attempt == s.attempt, {
+          what, ": event limb, step and attempt"});
+    check(limbs_seen[s.job] <= fl, {what, ": no report at or after the failing limb"});
+    foreach (aw_log[k]) begin
+      if (aw_log[k].addr < s.wbase || aw_log[k].addr >= wend) outside++;
+    end
+    check(outside == 0, {what, ": no AW outside the window"});
+    // every data burst before the failing one goes out; a trailer still
+    // waiting for its checksum may be dropped by the abort
+    if (cause == CauseWindow || cause == CauseRegion) begin
+      int n_data = 0;
+      int n_exp = 0;
+      int n_unexp = 0;
+      foreach (bursts[m]) if (!bursts[m].trailer) n_exp++;
+      foreach (aw_log[k]) begin
+        bit found = 0;
+        foreach (bursts[m]) begin
+          if (bursts[m].addr == aw_log[k].addr) begin
+            found = 1;
+            if (!bursts[m].trailer) n_data++;
+          end
+        end
+        if (!found) n_unexp++;
+      end
+      check(n_data == n_exp && n_unexp == 0, $sformatf(
+            "%s: %0d data bursts issued, %0d expected", what, n_data, n_exp));
+    end
+  endtask
+
+  task automatic t_errors();
+    tb_step_t s;
+
+    s = default_step(10);
+    s.limbs    = 3;
+    s.wlen_kib = 17 + 9;
+    t_check_fail("window", s, CauseWindow);
+
+    s = default_step(11);
+    s.limbs = 3;
+    s.slots = 2;
+    s.page  = 60;
+    t_check_fail("region granule 0", s, CauseRegion);
+
+    s = default_step(12);
+    s.granule  = 1;
+    s.mem_incr = 1;
+    s.reg_incr = 1;
+    s.reg_index = 20;
+    s.slots    = 2;
+    s.page     = 64;
+    t_check_fail("region granule 1", s, CauseRegion);
+
+    s = default_step(13);
+    s.limbs   = 3;
+    ded_on    = 1;
+    ded_index = s.first_mod + 1;
+    t_check_fail("modulus double error", s, CauseModDed);
+    ded_on = 0;
+  endtask
+
+  task automatic t_poison();
+    tb_step_t s;
+    s = default_step(14);
+    s.limbs    = 3;
+    s.page     = 80;
+    // row of limb 1 (region words 4096 to 8191)
+    poison_row = 80 * 32 + 40;
+    poison_on  = 1;
+    events.delete();
+    limbs_seen[14] = 0;
+    send_step(s);
+    while (count_events(14, CauseSpadDed) == 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    abort_mask[14] <= 1'b1;
+    wait_idle(14);
+    abort_mask[14] <= 1'b0;
+    poison_on = 0;
+    check(events.size() == 1 && events[0].limb == 1, "poisoned read reported once, on limb 1");
+    check(limbs_seen[14] <= 1, "no report from the poisoned limb on");
+  endtask
+
+  task automatic t_abort();
+    tb_step_t        s;
+    burst_t          bursts[$];
+    int              fl;
+    int              fc;
+    bit [511:0]      exp[longint unsigned];
+    longint unsigned t0;
+    int              late_aw = 0;
+    int              late_limb = 0;
+    s = default_step(16);
+    s.limbs = 4;
+    s.page  = 100;
+    model_step(s, bursts, fl, fc);
+    expect_beats(s, bursts, exp);
+    aw_log.delete();
+    events.delete();
+    limbs_seen[16] = 0;
+    w_late_strb    = 0;
+    send_step(s);
+    while (aw_log.size() < 20) @(posedge clk);
+    // AWREADY held low across the abort
+    aw_hold = 1;
+    repeat (10) @(posedge clk);
+    t0 = cycle;
+    abort_mask[16] <= 1'b1;
+    fence_from = t0 + 64;
+    repeat (150) @(posedge clk);
+    aw_hold = 0;
+    wait_idle(16);
+    foreach (aw_log[k]) if (aw_log[k].at > t0 + 64) late_aw++;
+    check(late_aw == 0, $sformatf("no AW presented 64 cycles after the abort (%0d)", late_aw));
+    check(w_late_strb == 0, $sformatf(
+          "no strobed W beat 64 cycles after the abort (%0d)", w_late_strb));
+    check(last_limb_at[16] < t0 + 64 || limbs_seen[16] == 0, "no limb report after the abort");
+    check(limbs_seen[16] < 4, "aborted step does not finish");
+    check(events.size() == 0, "an abort from outside raises no store event");
+    fence_from = 64'hffff_ffff_ffff_ffff;
+    abort_mask[16] <= 1'b0;
+    repeat (5) @(posedge clk);
+    // retry of the same step
+    s.attempt = 2;
+    run_good(s, "retry after abort");
+  endtask
+
+  task automatic t_last_slverr();
+    tb_step_t   s;
+    burst_t     bursts[$];
+    int         fl;
+    int         fc;
+    s = default_step(18);
+    s.limbs = 2;
+    s.page  = 120;
+    model_step(s, bursts, fl, fc);
+    err_at[bursts[bursts.size()-1].addr] = AxiRespSlvErr;
+    events.delete();
+    limbs_seen[18]   = 0;
+    event_at[18]     = 0;
+    busy_fell_at[18] = 0;
+    send_step(s);
+    wait_idle(18);
+    check(count_events(18, CauseWriteSlvErr) == 1 && events.size() == 1,
+          "SLVERR on the last B reported once");
+    check(event_at[18] != 0 && event_at[18] <= busy_fell_at[18], $sformatf(
+          "busy falls after the event (event %0d, busy %0d)", event_at[18], busy_fell_at[18]));
+    check(limbs_seen[18] == 1, "the limb with the error is not reported");
+    check(events[0].detail[47:0] == bursts[bursts.size()-1].addr[47:0],
+          "event detail is the address");
+    // the integrity unit aborts and releases the job
+    abort_mask[18] <= 1'b1;
+    repeat (10) @(posedge clk);
+    abort_mask[18] <= 1'b0;
+    err_at.delete();
+    s.attempt = 2;
+    run_good(s, "retry after SLVERR");
+  endtask
+
+  // DECERR in limb 0 while later limbs complete: none of them is reported
+  task automatic t_decerr();
+    tb_step_t s;
+    burst_t   bursts[$];
+    int       fl;
+    int       fc;
+    s = default_step(19);
+    s.limbs      = 3;
+    s.page       = 130;
+    s.sync_whole = 1;
+    s.has_prod   = 1;
+    model_step(s, bursts, fl, fc);
+    err_at[bursts[3].addr] = AxiRespDecErr;
+    events.delete();
+    limbs_seen[19] = 0;
+    send_step(s);
+    while (aw_log.size() == 0 || count_events(19, CauseWriteDecErr) == 0) @(posedge clk);
+    // a late abort, so that the limbs behind the failed one finish first
+    repeat (400) @(posedge clk);
+    abort_mask[19] <= 1'b1;
+    wait_idle(19);
+    abort_mask[19] <= 1'b0;
+    err_at.delete();
+    check(events.size() == 1 && events[0].cause == CauseWriteDecErr && events[0].limb == 0,
+          "DECERR reported once on limb 0");
+    check(limbs_seen[19] == 0, "no limb reported behind a failed limb");
+  endtask
+
+  task automatic t_completion();
+    bit [511:0] data;
+    for (int k = 0; k < 3; k++) begin
+      data = {16{32'hc0de_0000 + 32'(k)}};
+      cpl_seen.delete();
+      if (k == 2) err_at[64'h0000_0200_0000_0040*(k+1)] = AxiRespDecErr;
+      cpl_req.valid <= 1'b1;
+      cpl_req.queue <= QueueW'(k + 3);
+      cpl_req.addr  <= AxiAddrW'(64'h0000_0200_0000_0040 * (k + 1));
+      cpl_req.data  <= data;
+      @(posedge clk);
+      while (!cpl_ready) @(posedge clk);
+      cpl_req.valid <= 1'b0;
+      while (cpl_seen.size() == 0) @(posedge clk);
+      check(cpl_seen[0].queue == QueueW'(k + 3) && cpl_seen[0].ok == (k != 2), $sformatf(
+            "completion response %0d", k));
+      if (k != 2) begin
+        check(mem.exists((64'h0000_0200_0000_0040 * (k + 1)) >> 6
+              ) && mem[(64'h0000_0200_0000_0040*(k+1))>>6] == data, $sformatf(
+              "completion record %0d written", k));
+      end
+    end
+    err_at.delete();
+  endtask
+
+  task automatic t_concurrent();
+    tb_step_t   s1;
+    tb_step_t   s2;
+    burst_t     b1[$];
+    burst_t     b2[$];
+    int         fl;
+    int         fc;
+    bit [511:0] e1[longint unsigned];
+    bit [511:0] e2[longint unsigned];
+    s1 = default_step(20);
+    s1.limbs = 3;
+    s1.page  = 140;
+    s2 = default_step(21);
+    s2.granule = 1;
+    s2.mem_incr = 1;
+    s2.reg_incr = 1;
+    s2.page = 160;
+    model_step(s1, b1, fl, fc);
+    expect_beats(s1, b1, e1);
+    model_step(s2, b2, fl, fc);
+    expect_beats(s2, b2, e2);
+    limbs_seen[20] = 0;
+    limbs_seen[21] = 0;
+    send_step(s1);
+    send_step(s2);
+    cpl_req.valid <= 1'b1;
+    cpl_req.queue <= 4'd9;
+    cpl_req.addr  <= AxiAddrW'(64'h0000_0300_0000_0000);
+    cpl_req.data  <= {16{32'h5a5a_0009}};
+    @(posedge clk);
+    while (!cpl_ready) @(posedge clk);
+    cpl_req.valid <= 1'b0;
+    wait_idle(20);
+    wait_idle(21);
+    check(limbs_seen[20] == 3 && limbs_seen[21] == 2, "two queued steps report every limb");
+    compare_mem(e1, "first of two queued steps");
+    compare_mem(e2, "second of two queued steps");
+  endtask
+
+  // W beats per cycle over one long step with no backpressure
+  int unsigned     w_beats = 0;
+  int unsigned     w_total = 0;
+  longint unsigned w_first = 0;
+  longint unsigned w_last = 0;
+  longint unsigned w_quarter = 0;
+  longint unsigned w_three = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < Ports; p++) begin
+      if (w_valid[p] && w_ready[p]) begin
+        if (w_beats == 0) w_first = cycle;
+        w_beats++;
+        w_last = cycle;
+        if (w_beats == w_total / 4) w_quarter = cycle;
+        if (w_beats == 3 * w_total / 4) w_three = cycle;
+      end
+    end
+  end
+
+  task automatic t_throughput();
+    tb_step_t s;
+    real      rate;
+    real      steady;
+    aw_pct    = 100;
+    w_pct     = 100;
+    grant_pct = 100;
+    b_lat     = 20;
+    s = default_step(24);
+    s.log_n    = 13;
+    s.limbs    = 4;
+    s.mem_incr = 33;
+    s.reg_incr = 32;
+    s.slots    = 4;
+    s.page     = 200;
+    repeat (50) @(posedge clk);
+    w_beats = 0;
+    w_total = 4 * (32 * 16 + 1);
+    run_good(s, "throughput step");
+    rate   = real'(w_beats) / real'(w_last - w_first + 1);
+    steady = real'(w_total / 2) / real'(w_three - w_quarter);
+    $display("throughput: %0d W beats in %0d cycles, %.2f beats per cycle, %.2f in the middle half",
+             w_beats, w_last - w_first + 1, rate, steady);
+    check(rate > 3.5, "whole step above 3.5 W beats per cycle");
+    check(steady > 3.8, "steady state above 3.8 W beats per cycle");
+  endtask
+
+  task automatic t_reset();
+    tb_step_t s;
+    s = default_step(26);
+    s.limbs = 3;
+    s.page  = 220;
+    send_step(s);
+    repeat (150) @(posedge clk);
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    check(aw_valid == '0 && w_valid == '0 && b_ready == '0 && busy == '0,
+          "reset clears the ports and every job");
+    #1 rst_n = 1'b1;
+    s = default_step(27);
+    s.page = 230;
+    run_good(s, "step in the first cycle after a reset in mid-traffic");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    rst_n      = 1'b0;
+    step_valid = 1'b0;
+    step_cmd   = '0;
+    abort_mask = '0;
+    cpl_req    = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      limbs_seen[j]   = 0;
+      starts_seen[j]  = 0;
+      last_limb_at[j] = 0;
+      event_at[j]     = 0;
+      busy_fell_at[j] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    t_modifiers();
+    t_chain();
+    t_errors();
+    t_poison();
+    t_abort();
+    t_last_slverr();
+    t_decerr();
+    t_completion();
+    t_concurrent();
+    t_throughput();
+    t_reset();
+
+    // heavy backpressure and a slow scratchpad
+    aw_pct    = 30;
+    w_pct     = 35;
+    grant_pct = 40;
+    b_lat     = 200;
+    begin
+      tb_step_t s;
+      s = default_step(22);
+      s.limbs = 2;
+      s.page  = 180;
+      run_good(s, "heavy backpressure");
+    end
+
+    repeat (20) @(posedge clk);
+    check(busy == '0, "idle at the end");
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) $fatal(1, "store unit test failed");
+    $finish;
+  end
+
+endmodule

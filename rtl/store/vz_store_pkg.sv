@@ -1,0 +1,212 @@
+// =============================================================================
+// vz_store_pkg.sv : store engine internal sizes and records
+// =============================================================================
+
+package vz_store_pkg;
+
+  import vz_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // write trackers, AXI ID = tracker index
+  localparam int unsigned NumTrk = 1 << AxiIdW;
+  localparam int unsigned TrkW = AxiIdW;
+
+  // limbs with writes outstanding
+  localparam int unsigned NumEnt = 32;
+  localparam int unsigned EntW = $clog2(NumEnt);
+
+  // checksum accumulators
+  localparam int unsigned NumAcc = 2;
+  localparam int unsigned AccW = 1;
+
+  // bursts queued per port between AW and the last W beat
+  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned CmdPtrW = $clog2(CmdDepth);
+
+  // a row group is four 16-word beats from one half of the banks
+  localparam int unsigned GroupBeats = 4;
+  localparam int unsigned GroupWords = GroupBeats * BeatWords;
+  localparam int unsigned BeatW = $clog2(BurstBeats);
+  localparam int unsigned SkewW = 2;
+
+  // burst index within a limb, the trailer takes index N/256
+  localparam int unsigned BurstIdxW = 9;
+  localparam int unsigned DataIdxW = 8;
+  localparam int unsigned LimbCntW = 9;
+  localparam int unsigned GroupCntW = 11;
+
+  // quad address widths, one spare bit catches a wrap
+  localparam int unsigned MemAddrW = AxiAddrW + 1;
+  localparam int unsigned BlkW = 33;
+  localparam int unsigned KibW = MemAddrW - 10;
+  localparam int unsigned BlkShift = 8;
+
+  // checksum widths
+  localparam int unsigned CsumW = 64;
+  localparam int unsigned GroupIdxW = 12;
+
+  // tracker record keeps the address above the beat offset
+  localparam int unsigned TrkAddrW = AxiAddrW - 6;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    KindData    = 2'd0,
+    KindTrailer = 2'd1,
+    KindCpl     = 2'd2
+  } wr_kind_e;
+
+  // STORE step as queued
+  typedef struct packed {
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [StepW-1:0]    step;
+    logic [LogNW-1:0]    log_n;
+    logic [PageW-1:0]    region_base;
+    logic [SlotW-1:0]    region_slots;
+    logic [KibW-2:0]     window_base_kib;
+    logic [31:0]         window_len_kib;
+    logic [LimbW-1:0]    limb_count;
+    logic [ModIdxW-1:0]  first_mod;
+    logic [StepW-1:0]    producer;
+    logic                has_producer;
+    logic                sync_whole;
+    logic                granule_burst;
+    agu_mode_e           mem_mode;
+    agu_mode_e           reg_mode;
+    logic [4:0]          mem_rc_bits;
+    logic [4:0]          reg_rc_bits;
+    logic [AxiAddrW-1:0] mem_base;
+    logic [WordW-1:0]    mem_index;
+    logic [WordW-1:0]    mem_incr;
+    logic [WordW-1:0]    mem_mod_len;
+    logic [WordW-1:0]    reg_base;
+    logic [WordW-1:0]    reg_index;
+    logic [WordW-1:0]    reg_incr;
+    logic [WordW-1:0]    reg_mod_len;
+  } st_step_t;
+
+  // modulus of a limb, for its trailer
+  typedef struct packed {
+    logic [WordW-1:0]   q;
+    logic [WordW:0]     mu;
+    logic [5:0]         k;
+    logic [ModIdxW-1:0] index;
+  } st_mod_t;
+
+  // checked burst from address generation
+  typedef struct packed {
+    wr_kind_e              kind;
+    logic                  first;
+    logic                  last_step;
+    logic [LimbW-1:0]      limb;
+    logic [DataIdxW-1:0]   bidx;
+    logic [AxiAddrW-1:0]   addr;
+    logic [SpadRowW-1:0]   row;
+    logic [SkewW-1:0]      skew0;
+    logic [SkewW-1:0]      skew1;
+    logic [7:0]            cause;
+    logic [63:0]           detail;
+    st_mod_t               modulus;
+  } st_cand_t;
+
+  // limb entry allocation, linked behind the previous limb of the step
+  typedef struct packed {
+    logic                valid;
+    logic [EntW-1:0]     ent;
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [StepW-1:0]    step;
+    logic [LimbW-1:0]    limb;
+    logic                link;
+    logic [EntW-1:0]     prev;
+  } st_alloc_t;
+
+  // limb entry closed, every burst of the limb issued or dropped
+  typedef struct packed {
+    logic            valid;
+    logic [EntW-1:0] ent;
+    logic            err;
+  } st_close_t;
+
+  // accumulator opened at the first burst of a limb
+  typedef struct packed {
+    logic            valid;
+    logic [AccW-1:0] acc;
+    st_mod_t         modulus;
+    logic [LogNW-1:0] log_n;
+  } st_acc_open_t;
+
+  // accumulator closed with the number of row groups it will receive
+  typedef struct packed {
+    logic                 valid;
+    logic [AccW-1:0]      acc;
+    logic                 trailer;
+    logic [GroupCntW-1:0] groups;
+  } st_acc_close_t;
+
+  // burst handed to a port
+  typedef struct packed {
+    wr_kind_e            kind;
+    logic [AxiAddrW-1:0] addr;
+    logic [EntW-1:0]     ent;
+    logic [JobW-1:0]     job;
+    logic [AccW-1:0]     acc;
+    logic [DataIdxW-1:0] bidx;
+    logic [SpadRowW-1:0] row;
+    logic [SkewW-1:0]    skew0;
+    logic [SkewW-1:0]    skew1;
+  } st_push_t;
+
+  // one row group read, as a port asks for it
+  typedef struct packed {
+    logic [SpadRowW-1:0] row;
+    logic [SkewW-1:0]    skew;
+    logic                group;
+    logic                half;
+    logic                buffer;
+    logic [AccW-1:0]     acc;
+    logic [DataIdxW-1:0] bidx;
+    logic [EntW-1:0]     ent;
+  } st_rdreq_t;
+
+  // tag of a granted group read
+  typedef struct packed {
+    logic [$clog2(AxiPorts)-1:0] port;
+    st_rdreq_t                   req;
+  } st_rdtag_t;
+
+  // write response after the tracker lookup
+  typedef struct packed {
+    logic                valid;
+    wr_kind_e            kind;
+    logic [EntW-1:0]     ent;
+    logic [1:0]          resp;
+    logic [AxiAddrW-1:0] addr;
+  } st_bdone_t;
+
+  // error of one job attempt, before the first-error filter
+  typedef struct packed {
+    logic                valid;
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [7:0]          cause;
+    logic [StepW-1:0]    step;
+    logic [LimbW-1:0]    limb;
+    logic [63:0]         detail;
+  } st_err_t;
+
+  // finished trailer of an accumulator
+  typedef struct packed {
+    logic               valid;
+    logic [WordW-1:0]   checksum;
+    logic [ModIdxW-1:0] mod_index;
+    logic [LogNW-1:0]   log_n;
+  } st_trl_t;
+
+endpackage
