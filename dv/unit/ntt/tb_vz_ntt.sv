@@ -1,0 +1,811 @@
+// =============================================================================
+// tb_vz_ntt.sv : unit testbench of the NTT unit
+// =============================================================================
+
+module tb_vz_ntt;
+  import vz_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned Rows = 8192;
+  localparam int unsigned Words = Rows * NumBanks;
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned CaseTimeout = 200_000;
+  localparam int unsigned AbortBound = 64;
+  localparam int unsigned AbortDelay = 4;
+  localparam real MinBflyRate = 0.9 * 64.0;
+  localparam int unsigned MaxN = 1 << LogNMax;
+  localparam int unsigned MaxCaseWords = 3 * MaxN;
+
+  // ===========================================================================
+  // Clock, reset and device under test
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1.39 clk = ~clk;
+
+  step_cmd_t                  step_cmd;
+  logic                       step_valid;
+  logic                       step_ready;
+  unit_prog_t                 unit_prog;
+  prog_query_t                prog_query;
+  logic         [  LimbW-1:0] prog_count;
+  mod_rd_req_t                mod_req;
+  mod_rd_rsp_t                mod_rsp;
+  logic         [NumJobs-1:0] abort_mask;
+  logic         [NumJobs-1:0] busy;
+  err_event_t                 err_event;
+  seed_wr_t                   seed_wr;
+  seed_ded_t                  seed_ded;
+  logic         [        7:0] ecc_corr;
+  spad_rd_req_t               rd_req;
+  logic                       rd_gnt;
+  spad_rd_rsp_t               rd_rsp;
+  spad_wr_req_t               wr_req;
+  logic                       wr_gnt;
+
+  vz_ntt #(
+    .Cfg(VzSimCfg)
+  ) dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .step_cmd_i   (step_cmd),
+    .step_valid_i (step_valid),
+    .step_ready_o (step_ready),
+    .unit_prog_o  (unit_prog),
+    .prog_query_o (prog_query),
+    .prog_count_i (prog_count),
+    .mod_rd_req_o (mod_req),
+    .mod_rd_rsp_i (mod_rsp),
+    .abort_mask_i (abort_mask),
+    .busy_o       (busy),
+    .err_event_o  (err_event),
+    .seed_wr_i    (seed_wr),
+    .seed_ded_o   (seed_ded),
+    .ecc_corr_o   (ecc_corr),
+    .spad_rd_req_o(rd_req),
+    .spad_rd_gnt_i(rd_gnt),
+    .spad_rd_rsp_i(rd_rsp),
+    .spad_wr_req_o(wr_req),
+    .spad_wr_gnt_i(wr_gnt)
+  );
+
+  // ===========================================================================
+  // Reference data
+  // ===========================================================================
+
+  string        vec_dir;
+  logic  [31:0] mod_q_tab [            NumModuli];
+  logic  [32:0] mod_mu_tab[            NumModuli];
+  logic  [ 7:0] mod_k_tab [            NumModuli];
+  logic  [31:0] seed_tab  [NumModuli * SeedWords];
+  logic  [31:0] case_in   [         MaxCaseWords];
+  logic  [31:0] case_exp  [         MaxCaseWords];
+
+  task automatic load_case(input string name);
+    for (int unsigned i = 0; i < MaxCaseWords; i++) begin
+      case_in[i]  = 'x;
+      case_exp[i] = 'x;
+    end
+    $readmemh({vec_dir, "/", name, "_in.hex"}, case_in);
+    $readmemh({vec_dir, "/", name, "_exp.hex"}, case_exp);
+  endtask
+
+  // ===========================================================================
+  // Scratchpad stand-in
+  // ===========================================================================
+
+  // Grants are refused at random. A read samples the array at the end of its
+  // grant cycle and a write lands one cycle after its grant, so only a read
+  // granted two or more cycles after a write sees the written word.
+  logic            [31:0] spad             [        Words];
+  int unsigned            rd_refuse_pct;
+  int unsigned            wr_refuse_pct;
+  logic                   rd_refuse_q;
+  logic                   wr_refuse_q;
+  spad_rd_rsp_t           rd_pipe_q        [SpadRdLatency];
+  spad_wr_req_t           wr_pend_q;
+  logic                   wr_pend_valid_q;
+  longint unsigned        cycle;
+  longint unsigned        rd_grants;
+  longint unsigned        wr_grants;
+  longint unsigned        last_write_cycle;
+  longint unsigned        last_read_cycle;
+  bit                     poison_next;
+  int unsigned            conflict_errors;
+
+  assign rd_gnt = rd_req.valid && !rd_refuse_q;
+  assign wr_gnt = wr_req.valid && !wr_refuse_q;
+  assign rd_rsp = rd_pipe_q[SpadRdLatency-1];
+
+  function automatic int unsigned phys_index(input int unsigned page, input int unsigned rel);
+    return int'(vz_spad_row(PageW'(page), RelAddrW'(rel))) * NumBanks +
+        int'(vz_skew_bank(RelAddrW'(rel)));
+  endfunction
+
+  always @(posedge clk) begin
+    cycle       <= cycle + 1;
+    rd_refuse_q <= ($urandom_range(99) < rd_refuse_pct);
+    wr_refuse_q <= ($urandom_range(99) < wr_refuse_pct);
+
+    // read sample, then last cycle's write, then this cycle's write
+    for (int s = SpadRdLatency - 1; s > 0; s--) begin
+      rd_pipe_q[s] <= rd_pipe_q[s-1];
+    end
+    rd_pipe_q[0].valid  <= rd_gnt;
+    rd_pipe_q[0].poison <= '0;
+    if (rd_gnt) begin
+      rd_grants       <= rd_grants + 1;
+      last_read_cycle <= cycle;
+      // a double error on the lowest bank of the next granted read
+      if (poison_next) begin
+        for (int b = NumBanks - 1; b >= 0; b--) begin
+          if (rd_req.en[b]) rd_pipe_q[0].poison <= NumBanks'(1) << b;
+        end
+        poison_next <= 1'b0;
+      end
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        rd_pipe_q[0].data[b] <= rd_req.en[b] ? spad[int'(rd_req.row[b])*NumBanks+b] : 'x;
+      end
+    end
+    if (wr_pend_valid_q) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (wr_pend_q.en[b]) begin
+          spad[int'(wr_pend_q.row[b])*NumBanks+b] <= wr_pend_q.data[b];
+        end
+      end
+    end
+    wr_pend_valid_q <= wr_gnt;
+    wr_pend_q       <= wr_req;
+
+    // the scratchpad shares the reset, so nothing granted before it returns
+    if (!rst_n) begin
+      for (int s = 0; s < SpadRdLatency; s++) begin
+        rd_pipe_q[s].valid <= 1'b0;
+      end
+      wr_pend_valid_q <= 1'b0;
+    end
+    if (wr_gnt) begin
+      wr_grants        <= wr_grants + 1;
+      last_write_cycle <= cycle;
+    end
+
+    // every request of the unit covers 64 distinct banks
+    if (rst_n && rd_req.valid && ($countones(rd_req.en) != 64)) begin
+      conflict_errors <= conflict_errors + 1;
+      $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
+    end
+    if (rst_n && wr_req.valid && ($countones(wr_req.en) != 64)) begin
+      conflict_errors <= conflict_errors + 1;
+      $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
+    end
+  end
+
+  // ===========================================================================
+  // Modulus table, progress counters and integrity stand-in
+  // ===========================================================================
+
+  logic            [NumModuli-1:0] mod_ded_inject;
+  int unsigned                     limbs_done        [NumJobs] [16];
+  int unsigned                     starts            [NumJobs] [16];
+  int unsigned                     err_count;
+  err_event_t                      last_err;
+  int unsigned                     seed_ded_count;
+  logic            [  ModIdxW-1:0] seed_ded_index;
+  int unsigned                     ecc_corr_count;
+  longint unsigned                 first_start_cycle;
+  longint unsigned                 last_limb_cycle;
+  int unsigned                     abort_timer       [NumJobs];
+
+  assign prog_count = LimbW'(limbs_done[prog_query.job][prog_query.step]);
+
+  always @(posedge clk) begin
+    mod_rsp.valid           <= mod_req.valid;
+    mod_rsp.ded             <= mod_req.valid && mod_ded_inject[mod_req.index];
+    mod_rsp.entry.q         <= mod_q_tab[mod_req.index];
+    mod_rsp.entry.mu        <= mod_mu_tab[mod_req.index];
+    mod_rsp.entry.k         <= mod_k_tab[mod_req.index][5:0];
+    mod_rsp.entry.max_log_n <= LogNW'(16);
+    mod_rsp.entry.valid     <= 1'b1;
+
+    if (rst_n) begin
+      if (unit_prog.start.valid) begin
+        starts[unit_prog.start.job][unit_prog.start.step] <=
+          starts[unit_prog.start.job][unit_prog.start.step] + 1;
+        if (first_start_cycle == 0) first_start_cycle <= cycle;
+      end
+      if (unit_prog.limb.valid) begin
+        limbs_done[unit_prog.limb.job][unit_prog.limb.step] <=
+          limbs_done[unit_prog.limb.job][unit_prog.limb.step] + 1;
+        last_limb_cycle <= cycle;
+      end
+      if (seed_ded.valid) begin
+        seed_ded_count <= seed_ded_count + 1;
+        seed_ded_index <= seed_ded.index;
+      end
+      ecc_corr_count <= ecc_corr_count + int'(ecc_corr);
+      if (err_event.valid) begin
+        err_count <= err_count + 1;
+        last_err <= err_event;
+        abort_timer[err_event.job] <= AbortDelay;
+      end
+    end
+
+    // the integrity unit aborts a reported job a few cycles later
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      if (abort_timer[j] == 1) abort_mask[j] <= 1'b1;
+      if (abort_timer[j] != 0) abort_timer[j] <= abort_timer[j] - 1;
+    end
+  end
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  int unsigned passed;
+  int unsigned failed;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+      $display("[%0d] PASS %s", cycle, what);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+  endtask
+
+  task automatic write_seed(input int unsigned m);
+    for (int unsigned w = 0; w < SeedWords; w++) begin
+      @(negedge clk);
+      seed_wr.valid = 1'b1;
+      seed_wr.addr  = SeedAddrW'(m * SeedWords + w);
+      seed_wr.data  = seed_tab[m*SeedWords+w];
+    end
+    @(negedge clk);
+    seed_wr.valid = 1'b0;
+  endtask
+
+  task automatic send_step(
+      input int unsigned job, input int unsigned step, input bit inv, input int unsigned log_n,
+      input int unsigned page, input int unsigned first_mod, input int unsigned limbs,
+      input int unsigned slot_in, input int unsigned slot_out, input int unsigned slot_tmp,
+      input int unsigned slot_tmp2, input bit has_producer, input int unsigned producer,
+      input bit sync_whole);
+    ntt_rec_t  rec;
+    step_cmd_t cmd;
+    rec                     = '0;
+    rec.common.opcode       = inv ? OpNttInv : OpNttFwd;
+    rec.common.producer     = StepW'(producer);
+    rec.common.has_producer = has_producer;
+    rec.common.sync_whole   = sync_whole;
+    rec.common.limb_count   = LimbW'(limbs);
+    rec.common.first_mod    = ModIdxW'(first_mod);
+    rec.slot_in             = SlotW'(slot_in);
+    rec.slot_out            = SlotW'(slot_out);
+    rec.slot_tmp            = SlotW'(slot_tmp);
+    rec.slot_tmp2           = SlotW'(slot_tmp2);
+    cmd                     = '0;
+    cmd.job                 = JobW'(job);
+    cmd.attempt             = AttemptW'(1);
+    cmd.step                = StepW'(step);
+    cmd.queue               = QueueW'(job % NumQueues);
+    cmd.log_n               = LogNW'(log_n);
+    cmd.region_base         = PageW'(page);
+    cmd.region_slots        = SlotW'(16);
+    cmd.rec                 = rec_words_t'(rec);
+    @(negedge clk);
+    step_cmd   = cmd;
+    step_valid = 1'b1;
+    @(posedge clk);
+    while (!step_ready) @(posedge clk);
+    @(negedge clk);
+    step_valid = 1'b0;
+  endtask
+
+  function automatic int unsigned slot_addr(input int unsigned slot, input int unsigned log_n,
+                                            input int unsigned word);
+    return (slot << log_n) + word;
+  endfunction
+
+  // write limbs into slots from the case input (or expected) image
+  task automatic put_limbs(input bit from_exp, input int unsigned page, input int unsigned slot,
+                           input int unsigned log_n, input int unsigned limbs);
+    for (int unsigned l = 0; l < limbs; l++) begin
+      for (int unsigned w = 0; w < (1 << log_n); w++) begin
+        spad[phys_index(page, slot_addr(slot+l, log_n, w))] = from_exp ? case_exp[(l<<log_n)+w] :
+            case_in[(l<<log_n)+w];
+      end
+    end
+  endtask
+
+  function automatic int unsigned diff_limbs(input bit from_exp, input int unsigned page,
+                                             input int unsigned slot, input int unsigned log_n,
+                                             input int unsigned limbs);
+    int unsigned bad;
+    logic [31:0] want;
+    bad = 0;
+    for (int unsigned l = 0; l < limbs; l++) begin
+      for (int unsigned w = 0; w < (1 << log_n); w++) begin
+        want = from_exp ? case_exp[(l<<log_n)+w] : case_in[(l<<log_n)+w];
+        if (spad[phys_index(page, slot_addr(slot+l, log_n, w))] !== want) begin
+          if (bad < 4) begin
+            $display("  limb %0d word %0d: got %h want %h", l, w, spad[phys_index(
+                     page, slot_addr(slot+l, log_n, w))], want);
+          end
+          bad++;
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  task automatic wait_limbs(input int unsigned job, input int unsigned step,
+                            input int unsigned limbs, output bit ok);
+    int unsigned t;
+    t = 0;
+    while ((limbs_done[job][step] < limbs) && (t < CaseTimeout)) begin
+      @(posedge clk);
+      t++;
+    end
+    ok = (limbs_done[job][step] == limbs);
+  endtask
+
+  task automatic wait_idle(input int unsigned job, output bit ok);
+    int unsigned t;
+    t = 0;
+    while (busy[job] && (t < CaseTimeout)) begin
+      @(posedge clk);
+      t++;
+    end
+    ok = !busy[job];
+  endtask
+
+  // wait for the stand-in abort of a job, its drain, then retire the attempt
+  task automatic settle_abort(input int unsigned job, output bit ok);
+    int unsigned t;
+    t = 0;
+    while (!abort_mask[job] && (t < 1000)) begin
+      @(posedge clk);
+      t++;
+    end
+    wait_idle(job, ok);
+    repeat (4) @(posedge clk);
+    abort_mask[job] = 1'b0;
+  endtask
+
+  task automatic clear_job(input int unsigned job);
+    for (int unsigned s = 0; s < 16; s++) begin
+      limbs_done[job][s] = 0;
+      starts[job][s]     = 0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  // forward at 2^12, then the inverse chained limb by limb returns the input
+  task automatic case_fwd_inv();
+    bit ok;
+    bit idle;
+    load_case("fwd12");
+    clear_job(1);
+    put_limbs(0, 0, 0, 12, 1);
+    send_step(1, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    send_step(1, 1, 1, 12, 0, 0, 1, 1, 4, 2, 3, 1, 0, 0);
+    wait_limbs(1, 1, 1, ok);
+    wait_idle(1, idle);
+    check(ok && idle && (starts[1][0] == 1) && (starts[1][1] == 1), "2^12 steps complete");
+    check(diff_limbs(1, 0, 1, 12, 1) == 0, "2^12 forward matches the reference");
+    check(diff_limbs(0, 0, 4, 12, 1) == 0, "2^12 inverse returns the input");
+  endtask
+
+  // largest prime, all inputs q-1, with a corrected seed word
+  task automatic case_max_q();
+    bit ok;
+    int unsigned corr_before;
+    load_case("maxq12");
+    clear_job(2);
+    put_limbs(0, 8, 0, 12, 1);
+    corr_before = ecc_corr_count;
+    dut.u_seed.u_ram.mem[1*SeedWords+17] ^= 39'h1_0000;
+    send_step(2, 0, 0, 12, 8, 1, 1, 0, 1, 2, 3, 0, 0, 0);
+    wait_limbs(2, 0, 1, ok);
+    // the dispatcher holds a whole-sync step until its producer finished
+    send_step(2, 1, 1, 12, 8, 1, 1, 1, 4, 2, 3, 1, 0, 1);
+    wait_limbs(2, 1, 1, ok);
+    check(ok, "q = 2^32 - 2^20 + 1 steps complete");
+    check(diff_limbs(1, 8, 1, 12, 1) == 0, "q-1 inputs forward matches the reference");
+    check(diff_limbs(0, 8, 4, 12, 1) == 0, "q-1 inputs inverse returns the input");
+    check(ecc_corr_count > corr_before, "seed single error corrected and counted");
+    write_seed(1);
+  endtask
+
+  // in place, forward and inverse, second temporary slot for an odd pass count
+  task automatic case_in_place(input string name, input int unsigned log_n,
+                               input int unsigned first_mod, input int unsigned job);
+    bit ok1;
+    bit ok2;
+    load_case(name);
+    clear_job(job);
+    put_limbs(0, 0, 0, log_n, 1);
+    send_step(job, 0, 0, log_n, 0, first_mod, 1, 0, 0, 1, 2, 0, 0, 0);
+    wait_limbs(job, 0, 1, ok1);
+    check(ok1 && (diff_limbs(1, 0, 0, log_n, 1) == 0), $sformatf(
+          "2^%0d forward in place matches the reference", log_n));
+    send_step(job, 1, 1, log_n, 0, first_mod, 1, 0, 0, 1, 2, 1, 0, 0);
+    wait_limbs(job, 1, 1, ok2);
+    check(ok2 && (diff_limbs(0, 0, 0, log_n, 1) == 0), $sformatf(
+          "2^%0d inverse in place returns the input", log_n));
+  endtask
+
+  // region base not aligned to N; every request is checked for conflicts
+  task automatic case_unaligned();
+    bit ok;
+    int unsigned conflicts_before;
+    load_case("ua13");
+    clear_job(6);
+    conflicts_before = conflict_errors;
+    put_limbs(0, 5, 0, 13, 2);
+    send_step(6, 0, 0, 13, 5, 5, 2, 0, 2, 4, 6, 0, 0, 0);
+    send_step(6, 1, 1, 13, 5, 5, 2, 2, 8, 4, 6, 1, 0, 0);
+    wait_limbs(6, 1, 2, ok);
+    check(ok && (diff_limbs(1, 5, 2, 13, 2) == 0), "2^13 at page 5 forward matches");
+    check(diff_limbs(0, 5, 8, 13, 2) == 0, "2^13 at page 5 inverse returns the input");
+    check(conflict_errors == conflicts_before, "no request with a bank conflict");
+  endtask
+
+  // three limbs at 2^16, butterflies per cycle with every check on
+  task automatic case_throughput();
+    bit  ok;
+    real rate;
+    load_case("tp16");
+    clear_job(7);
+    put_limbs(0, 8, 0, 16, 3);
+    rd_refuse_pct     = 2;
+    wr_refuse_pct     = 2;
+    first_start_cycle = 0;
+    send_step(7, 0, 0, 16, 8, 7, 3, 0, 3, 6, 9, 0, 0, 0);
+    wait_limbs(7, 0, 3, ok);
+    rate = real'(3 * 16 * (MaxN / 2)) / real'(last_limb_cycle - first_start_cycle);
+    $display("2^16 x 3 limbs: %0d cycles, %0.2f butterflies per cycle (%0.1f%% of 64)",
+             last_limb_cycle - first_start_cycle, rate, 100.0 * rate / 64.0);
+    check(ok && (diff_limbs(1, 8, 3, 16, 3) == 0), "2^16 three limbs at page 8 match");
+    check(rate >= MinBflyRate, "2^16 butterfly rate at least 90% of 64 per cycle");
+    rd_refuse_pct = 20;
+    wr_refuse_pct = 20;
+  endtask
+
+  // stuck bit on a second-column adder output in the last stage
+  task automatic case_fault();
+    bit ok;
+    bit seen_last;
+    int unsigned errs_before;
+    int unsigned t;
+    load_case("flt12");
+    clear_job(8);
+    errs_before = err_count;
+    put_limbs(0, 0, 0, 12, 1);
+    send_step(8, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    seen_last = 0;
+    t         = 0;
+    while (!seen_last && (t < CaseTimeout)) begin
+      @(posedge clk);
+      seen_last = dut.u_col2.valid_i && dut.col2_beat.last;
+      t++;
+    end
+    force dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[3] = 1'b1;
+    force dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[4] = 1'b0;
+    repeat (40) @(posedge clk);
+    release dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[3];
+    release dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[4];
+    settle_abort(8, ok);
+    check(
+        seen_last && (err_count == errs_before + 1) && (last_err.job == JobW'(8)) &&
+          (last_err.cause == CauseResidue),
+        "last-stage adder fault reported as RESIDUE");
+    check(ok && (limbs_done[8][0] == 0), "faulty limb not reported finished");
+  endtask
+
+  // double error in a seed word of the limb's modulus
+  task automatic case_seed_ded();
+    bit ok;
+    int unsigned errs_before;
+    int unsigned ded_before;
+    load_case("ded12");
+    clear_job(9);
+    errs_before = err_count;
+    ded_before  = seed_ded_count;
+    dut.u_seed.u_ram.mem[10*SeedWords+20] ^= 39'h0_0000_0101;
+    put_limbs(0, 0, 0, 12, 1);
+    send_step(9, 0, 0, 12, 0, 10, 1, 0, 1, 2, 3, 0, 0, 0);
+    settle_abort(9, ok);
+    check(
+        ok && (err_count == errs_before + 1) && (last_err.cause == CauseSeedDed) &&
+          (last_err.job == JobW'(9)),
+        "seed double error reported as SEED_DED");
+    check(
+        (seed_ded_count > ded_before) && (seed_ded_index == ModIdxW'(10)) &&
+          (limbs_done[9][0] == 0),
+        "seed double error clears the modulus, no limb done");
+    write_seed(10);
+    clear_job(9);
+    send_step(9, 0, 0, 12, 0, 10, 1, 0, 1, 2, 3, 0, 0, 0);
+    wait_limbs(9, 0, 1, ok);
+    check(ok && (diff_limbs(1, 0, 1, 12, 1) == 0), "rewritten seed table works again");
+  endtask
+
+  // abort in mid-limb: writes stop, busy falls, nothing is reported
+  task automatic case_abort();
+    bit ok;
+    longint unsigned abort_cycle;
+    int unsigned limbs_at_abort;
+    load_case("abt14");
+    clear_job(10);
+    put_limbs(0, 0, 0, 14, 2);
+    send_step(10, 0, 0, 14, 0, 11, 2, 0, 2, 4, 6, 0, 0, 0);
+    repeat (600) @(posedge clk);
+    @(negedge clk);
+    abort_mask[10] = 1'b1;
+    abort_cycle    = cycle;
+    limbs_at_abort = limbs_done[10][0];
+    wait_idle(10, ok);
+    check(
+        ok && (last_read_cycle <= abort_cycle + longint'(AbortBound)) &&
+          (last_write_cycle <= abort_cycle + longint'(AbortBound)) && (cycle <= abort_cycle + 200),
+        $sformatf(
+        "abort: last read %0d, last write %0d, idle %0d cycles after the abort",
+        longint'(last_read_cycle) - longint'(abort_cycle),
+        longint'(last_write_cycle) - longint'(abort_cycle),
+        longint'(cycle) - longint'(abort_cycle)
+        ));
+    check(limbs_done[10][0] == limbs_at_abort, "abort: no limb reported after the abort");
+    repeat (4) @(posedge clk);
+    abort_mask[10] = 1'b0;
+    clear_job(10);
+    send_step(10, 0, 0, 14, 0, 11, 2, 0, 2, 4, 6, 0, 0, 0);
+    wait_limbs(10, 0, 2, ok);
+    check(ok && (diff_limbs(1, 0, 2, 14, 2) == 0), "abort: the job runs again afterwards");
+  endtask
+
+  // a word on coefficient 0's path changed between passes: only the sum sees it
+  task automatic case_sum();
+    bit ok;
+    bit seen;
+    int unsigned errs_before;
+    int unsigned t;
+    load_case("fwd12");
+    clear_job(11);
+    errs_before = err_count;
+    put_limbs(0, 16, 0, 12, 1);
+    send_step(11, 0, 0, 12, 16, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    seen = 0;
+    t    = 0;
+    while (!seen && (t < CaseTimeout)) begin
+      @(posedge clk);
+      seen = (dut.u_issue.pass_q == 3'd1);
+      t++;
+    end
+    // pass 0 wrote SLOT_TMP and pass 1 has not read its word 0 yet
+    spad[phys_index(16, slot_addr(2, 12, 0))] ^= 32'h1;
+    settle_abort(11, ok);
+    check(
+        seen && ok && (err_count == errs_before + 1) && (last_err.cause == CauseNttSum) &&
+          (last_err.job == JobW'(11)) && (limbs_done[11][0] == 0),
+        "changed word on the coefficient-0 path reported as NTT_SUM");
+  endtask
+
+  // one job aborted after the base generator ran into the next job's limb
+  task automatic case_abort_next();
+    bit ok;
+    bit ahead;
+    int unsigned t;
+    load_case("ua13");
+    clear_job(13);
+    put_limbs(0, 40, 0, 13, 2);
+    load_case("fwd12");
+    clear_job(14);
+    put_limbs(0, 60, 0, 12, 1);
+    send_step(13, 0, 0, 13, 40, 5, 2, 0, 2, 4, 6, 0, 0, 0);
+    send_step(14, 0, 0, 12, 60, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    ahead = 0;
+    t     = 0;
+    while (!ahead && (t < CaseTimeout)) begin
+      @(posedge clk);
+      ahead = (limbs_done[13][0] == 1) && (dut.u_twiddle.ptr_q != dut.u_issue.ptr_q);
+      t++;
+    end
+    @(negedge clk);
+    abort_mask[13] = 1'b1;
+    wait_idle(13, ok);
+    repeat (4) @(posedge clk);
+    abort_mask[13] = 1'b0;
+    wait_limbs(14, 0, 1, ok);
+    check(ahead && ok && (limbs_done[13][0] == 1) && (diff_limbs(1, 60, 1, 12, 1) == 0),
+          "abort with the next job's bases queued: the next job completes");
+  endtask
+
+  // scratchpad double error and modulus table double error
+  task automatic case_ded();
+    bit ok;
+    int unsigned errs_before;
+    load_case("fwd12");
+    clear_job(15);
+    errs_before = err_count;
+    put_limbs(0, 0, 0, 12, 1);
+    repeat (2) @(posedge clk);
+    send_step(15, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    repeat (300) @(posedge clk);
+    poison_next = 1'b1;
+    settle_abort(15, ok);
+    check(
+        ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
+          (limbs_done[15][0] == 0),
+        "poisoned read reported as SPAD_DED");
+    clear_job(16);
+    mod_ded_inject[0] = 1'b1;
+    send_step(16, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    settle_abort(16, ok);
+    mod_ded_inject[0] = 1'b0;
+    check(
+        ok && (err_count == errs_before + 2) && (last_err.cause == CauseModDed) &&
+          (limbs_done[16][0] == 0),
+        "modulus double error reported as MOD_DED");
+  endtask
+
+  // independent steps of mixed size, direction and modulus, queued back to back
+  task automatic case_mix();
+    localparam int unsigned Steps = 8;
+    string       names  [    4] = '{"fwd12", "maxq12", "ip13", "ua13"};
+    int unsigned log_ns [    4] = '{12, 12, 13, 13};
+    int unsigned firsts [    4] = '{0, 1, 2, 5};
+    int unsigned limbs  [    4] = '{1, 1, 1, 2};
+    int unsigned pick   [Steps];
+    bit          inv    [Steps];
+    int unsigned page;
+    int unsigned bad;
+    bit          ok;
+    bit          all_ok;
+    for (int unsigned i = 0; i < Steps; i++) begin
+      pick[i] = $urandom_range(3);
+      inv[i]  = 1'($urandom_range(1));
+      page    = 96 + 16 * i;
+      load_case(names[pick[i]]);
+      clear_job(17 + i);
+      put_limbs(inv[i], page, 0, log_ns[pick[i]], limbs[pick[i]]);
+    end
+    for (int unsigned i = 0; i < Steps; i++) begin
+      send_step(17 + i, 0, inv[i], log_ns[pick[i]], 96 + 16 * i, firsts[pick[i]], limbs[pick[i]], 0,
+                limbs[pick[i]], 2 * limbs[pick[i]], 3 * limbs[pick[i]], 0, 0, 0);
+    end
+    all_ok = 1'b1;
+    bad    = 0;
+    for (int unsigned i = 0; i < Steps; i++) begin
+      wait_limbs(17 + i, 0, limbs[pick[i]], ok);
+      load_case(names[pick[i]]);
+      bad += diff_limbs(!inv[i], 96 + 16 * i, limbs[pick[i]], log_ns[pick[i]], limbs[pick[i]]);
+      all_ok &= ok;
+    end
+    check(all_ok && (bad == 0), "eight mixed steps queued back to back all match");
+  endtask
+
+  // reset in mid-run, then a step in the first cycle after reset
+  task automatic case_reset();
+    bit ok;
+    load_case("fwd12");
+    clear_job(12);
+    put_limbs(0, 0, 0, 12, 1);
+    send_step(12, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    repeat (250) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    check(
+        (busy == '0) && !step_ready && !rd_req.valid && !wr_req.valid && !err_event.valid &&
+          !unit_prog.start.valid && !unit_prog.limb.valid,
+        "outputs idle in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_job(12);
+    put_limbs(0, 0, 0, 12, 1);
+    send_step(12, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
+    wait_limbs(12, 0, 1, ok);
+    check(ok && (starts[12][0] == 1) && (diff_limbs(1, 0, 1, 12, 1) == 0),
+          "step taken in the first cycle after reset completes");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("vec=%s", vec_dir)) begin
+      vec_dir = "build/ntt/vec";
+    end
+    $readmemh({vec_dir, "/mod_q.hex"}, mod_q_tab);
+    $readmemh({vec_dir, "/mod_mu.hex"}, mod_mu_tab);
+    $readmemh({vec_dir, "/mod_k.hex"}, mod_k_tab);
+    $readmemh({vec_dir, "/seed.hex"}, seed_tab);
+    if (mod_q_tab[1] !== 32'hfff0_0001) begin
+      $fatal(1, "reference vectors missing in %s", vec_dir);
+    end
+
+    passed            = 0;
+    failed            = 0;
+    cycle             = 0;
+    rd_grants         = 0;
+    wr_grants         = 0;
+    conflict_errors   = 0;
+    err_count         = 0;
+    seed_ded_count    = 0;
+    ecc_corr_count    = 0;
+    first_start_cycle = 0;
+    last_write_cycle  = 0;
+    last_read_cycle   = 0;
+    poison_next       = 1'b0;
+    rd_refuse_pct     = 20;
+    wr_refuse_pct     = 20;
+    mod_ded_inject    = '0;
+    abort_mask        = '0;
+    step_valid        = 1'b0;
+    step_cmd          = '0;
+    seed_wr           = '0;
+    wr_pend_valid_q   = 1'b0;
+    for (int unsigned j = 0; j < NumJobs; j++) begin
+      abort_timer[j] = 0;
+    end
+    for (int s = 0; s < SpadRdLatency; s++) begin
+      rd_pipe_q[s].valid = 1'b0;
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int unsigned m = 0; m <= 12; m++) begin
+      write_seed(m);
+    end
+
+    case_fwd_inv();
+    case_max_q();
+    case_in_place("ip13", 13, 2, 3);
+    case_in_place("ip14", 14, 3, 4);
+    case_in_place("ip15", 15, 4, 5);
+    case_unaligned();
+    case_mix();
+    case_throughput();
+    case_fault();
+    case_seed_ded();
+    case_abort();
+    case_sum();
+    case_abort_next();
+    case_ded();
+    case_reset();
+
+    check(err_count == 5, "only the injected faults raised errors");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_vz_ntt failed");
+    end
+    $finish;
+  end
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+endmodule
