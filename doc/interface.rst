@@ -70,9 +70,10 @@ start on a 1 KiB boundary, so no burst crosses a 4 KiB boundary. Trailers and
 completion records are single-beat bursts (AxLEN 0). The AXI lock, cache,
 prot, qos, region and user signals are not driven and are taken as zero by
 the interconnect. Read data may return in any order across IDs and in order
-within one ID, as AXI4 requires. The block accepts R and B at all times
-(RREADY and BREADY are high outside reset) except as noted in section
-`Load and store engines`_.
+within one ID, as AXI4 requires. BREADY is high at all times outside reset. RREADY
+of a port is high outside reset except while that port's skid buffer of
+read beats is full, which lasts only as long as another client holds the
+scratchpad write banks.
 
 APB is 32 bits wide with a 16-bit byte address. PSTRB is ignored (every write
 is a full word). The block answers every access with zero wait states
@@ -137,7 +138,8 @@ The global registers are listed below.
      - STATUS
      - RO
      - 0x0
-     - [0] CLEAR_DONE, [1] IDLE (job table empty), [13:8] jobs in the table
+     - [0] CLEAR_DONE, [1] IDLE (job table empty), [13:8] jobs in the
+       table, [20:16] QUARANTINED (entries held after a drain timeout)
    * - 0x00C
      - RETRY_LIMIT
      - RW
@@ -602,7 +604,9 @@ A LOAD burst must lie inside the extent (cause LOAD_EXTENT), a STORE burst
 inside the job's write window (cause WINDOW), and the region words of every
 granule inside the job's region of REGION_SLOTS*N words (cause REGION). A
 failing check is an uncorrected error of the job (section `Errors`_) and the
-burst is not issued.
+burst is not issued. An address at or past 2^48 fails the window or extent
+check. With GRANULE 0 the region check covers the whole limb when its first
+burst is issued.
 
 Limb trailer
 ------------
@@ -630,7 +634,9 @@ a 64-byte trailer beat, listed below. Words 2 to 15 are zero.
      - LOG_N
      - log N of the limb
 
-The load engine checks that every word of the limb is below q (cause
+A W beat that would carry a scratchpad word read with a double error is
+sent with WSTRB zero, and the job takes the error SPAD_DED. The load engine
+checks that every word of the limb is below q (cause
 LOAD_RANGE), that the checksum matches (cause LOAD_CHECKSUM) and that
 MOD_INDEX and LOG_N match the step and the job (cause TRAILER). The store
 engine writes the trailer of every limb it stores.
@@ -715,7 +721,8 @@ Steps and progress
 
 Steps of a job are dispatched in order. A step is dispatched once its
 producer step has started, and, with SYNC_WHOLE or BARRIER, once the producer
-or every earlier step has finished. With limb sync, limb i of the step starts
+or every earlier step has finished, so the units themselves wait only for
+limb sync. With limb sync, limb i of the step starts
 once the producer has finished limb i. A unit finishes a limb only after
 every check covering it has passed, so a chained STORE never writes data that
 a later check rejects. Ordering between steps that declare no dependency is
@@ -978,7 +985,9 @@ acknowledged. Otherwise the job retires with status FAULT and a fault record
 is pushed. If transactions of an aborted attempt are still outstanding
 DRAIN_TIMEOUT cycles after the abort, the job retires FAULT (cause
 DRAIN_TIMEOUT) without retry, and its job-table entry stays out of use until
-they complete or the block is reset. Other jobs and queues are not stalled by
+they complete or the block is reset. Until then old writes of that job may
+still land in its window, so software must not give the window to another
+job before STATUS.QUARANTINED reads zero. Other jobs and queues are not stalled by
 any of this.
 
 The watchdog counts the cycles in which a step of the job is running without
@@ -1077,6 +1086,14 @@ resource.
      - all are taken; the one from the lowest unit number is the cause
        reported
 
+Job lifecycle
+=============
+
+The ordering and replay rules of a job's life (entries, attempts, abort,
+fence, retry, completion and retirement) were model-checked before the RTL
+was written. They are stated with the models' results in the companion
+document "Job Lifecycle Protocol", which is part of this specification.
+
 Internal interfaces
 ===================
 
@@ -1151,6 +1168,17 @@ Errors
 Each unit drives one ``err_event_t`` port and reports only the first error of
 each job attempt; errors without a job clear ``has_job``. Events whose
 attempt is not the entry's current attempt are dropped by the integrity unit.
+A unit whose modulus lookup returns ``ded`` raises MOD_DED for the job of
+that limb. EXOKAY on B or R is taken as SLVERR. The DETAIL of an NTT event
+holds the check source in bits 63:56 and the pass and beat in bits 15:0; for
+NTT_SUM it holds the reduced sum in bits 63:32 and N times coefficient 0 in
+bits 31:0, and for SEED_DED the seed-table address.
+
+The attempt number carried by commands and events is a per-entry counter
+that advances at every attempt start, the first attempt of a new owner
+included, so no filter or event of an entry's previous owner ever matches
+its current attempt. ATTEMPTS in the completion and fault records counts the
+attempts of the job itself.
 The store engine releases ``busy[j]`` only after any B error of the entry has
 been reported. Correctable ECC errors are counted through ``ecc_corr`` (the
 number corrected in the cycle, per source).
