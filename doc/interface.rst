@@ -822,7 +822,11 @@ error read by a unit is an uncorrected error of the job (cause SPAD_DED).
 With SCRUB_EN set, the scrubber reads one row in a forced slot every
 SCRUB_INTERVAL cycles, and in idle cycles, and writes corrected words back to
 banks no client wrote since the scrub read. A double error found by scrub
-pushes a fault record without a job (cause SCRUB_DED).
+pushes a fault record without a job (cause SCRUB_DED) with DETAIL bits
+21:7 holding the row and bits 6:0 the bank. Such a word is not rewritten, so
+it is reported again on every scrub pass until software or a job writes it.
+SCRUB_INTERVAL counts cycles since the last scrub read, forced or idle, and
+a forced slot takes every bank of the read side for one cycle.
 
 NTT convention
 --------------
@@ -1137,7 +1141,10 @@ keeps an ungranted request presented or replaces it. Read data returns in
 ``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3) cycles after the grant, per
 bank, with ``poison`` set on a double error. A read granted at least
 ``SpadWrToRd`` (2) cycles after the grant of a write to the same word returns
-the written data. The request valid must not depend on the grant.
+the written data. The request valid must not depend on the grant. Data on
+banks that the request did not enable is unspecified, and poison is set only
+on enabled banks. A request held valid is granted within NumClients+2
+cycles.
 
 Job state
 ---------

@@ -1,9 +1,9 @@
 rtl/pkg/vz_pkg.sv
 -f rtl/common/common.f
-rtl/cmd/vz_cmd.sv
-rtl/load/vz_load.sv
-rtl/store/vz_store.sv
-rtl/spad/vz_spad.sv
-rtl/ntt/vz_ntt.sv
-rtl/integrity/vz_integrity.sv
+-f rtl/cmd/cmd.f
+-f rtl/load/load.f
+-f rtl/store/store.f
+-f rtl/spad/spad.f
+-f rtl/ntt/ntt.f
+-f rtl/integrity/integrity.f
 rtl/top/vz_top.sv

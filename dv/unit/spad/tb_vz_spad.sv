@@ -1,0 +1,1298 @@
+// =============================================================================
+// tb_vz_spad.sv : scratchpad unit testbench with reference memory
+// =============================================================================
+
+module tb_vz_spad;
+  import vz_pkg::*;
+
+  localparam vz_cfg_t Cfg = VzSimCfg;
+  localparam int unsigned NumRd = 3;
+  localparam int unsigned NumWr = 3;
+  localparam int Rows = int'(Cfg.SpadRows);
+  localparam int Pages = Rows / int'(PageRows);
+  localparam int RdBound = NumRd + 2;
+  localparam int WrBound = NumWr + 2;
+  localparam int Latency = int'(SpadRdLatency);
+  localparam int WrToRd = int'(SpadWrToRd);
+  localparam int HistDepth = 8;
+  localparam int MaxCycles = 400000;
+  localparam int HalfClk = 5;
+
+  typedef int int_q_t[$];
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic                     clk;
+  logic                     rst_n;
+  vz_regs_t                 regs;
+  spad_rd_req_t [NumRd-1:0] rd_req;
+  logic         [NumRd-1:0] rd_gnt;
+  spad_rd_rsp_t [NumRd-1:0] rd_rsp;
+  spad_wr_req_t [NumWr-1:0] wr_req;
+  logic         [NumWr-1:0] wr_gnt;
+  logic                     clear_done;
+  logic         [      7:0] ecc_corr;
+  err_event_t               err_event;
+
+  initial begin
+    clk = 1'b0;
+    forever #HalfClk clk = ~clk;
+  end
+
+  vz_spad #(
+    .Cfg         (Cfg),
+    .NumRdClients(NumRd),
+    .NumWrClients(NumWr)
+  ) u_spad (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .regs_i      (regs),
+    .rd_req_i    (rd_req),
+    .rd_gnt_o    (rd_gnt),
+    .rd_rsp_o    (rd_rsp),
+    .wr_req_i    (wr_req),
+    .wr_gnt_o    (wr_gnt),
+    .clear_done_o(clear_done),
+    .ecc_corr_o  (ecc_corr),
+    .err_event_o (err_event)
+  );
+
+  int cyc;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+  end
+
+  initial begin
+    #(MaxCycles * 2 * HalfClk);
+    $display("watchdog: %0d cycles", MaxCycles);
+    $fatal(1);
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  int n_pass;
+  int n_fail;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      if (n_fail <= 30) begin
+        $display("FAIL [cycle %0d] %s", cyc, what);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // RAM access for fault injection and checks
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    AccIdle,
+    AccPeek,
+    AccXor
+  } acc_op_e;
+
+  acc_op_e             acc_op  [NumBanks];
+  int                  acc_row [NumBanks];
+  logic    [CodeW-1:0] acc_mask[NumBanks];
+  logic    [CodeW-1:0] acc_data[NumBanks];
+
+  // each bank applies its operation between clock edges
+  for (genvar b = 0; b < NumBanks; b++) begin : g_acc
+    initial acc_op[b] = AccIdle;
+
+    always @(negedge clk) begin
+      #2;
+      if (acc_op[b] == AccPeek) begin
+        acc_data[b] = u_spad.g_bank[b].u_ram.mem[acc_row[b]];
+      end else if (acc_op[b] == AccXor) begin
+        u_spad.g_bank[b].u_ram.mem[acc_row[b]] ^= acc_mask[b];
+      end
+      acc_op[b] = AccIdle;
+    end
+  end
+
+  // main sequence acts late in the cycle, after the engine and the accessors
+  task automatic step(input int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      #4;
+    end
+  endtask
+
+  function automatic logic [CodeW-1:0] bit_mask(input int pos);
+    return CodeW'(1) << pos;
+  endfunction
+
+  function automatic logic [CodeW-1:0] two_bit_mask();
+    int p0;
+    int p1;
+    p0 = $urandom_range(0, CodeW - 1);
+    do begin
+      p1 = $urandom_range(0, CodeW - 1);
+    end while (p1 == p0);
+    return bit_mask(p0) | bit_mask(p1);
+  endfunction
+
+  // ===========================================================================
+  // Reference memory
+  // ===========================================================================
+
+  // Every word keeps its last writes with their grant cycles, so a read can
+  // accept any value the specification allows: the newest write granted
+  // SpadWrToRd or more cycles before the read, or a later one up to the read.
+  typedef enum logic [1:0] {
+    FlipNone,
+    FlipSingle,
+    FlipDouble
+  } flip_e;
+
+  typedef struct packed {
+    int               t;
+    logic [WordW-1:0] v;
+    flip_e            flip;
+  } ent_t;
+
+  ent_t hist[int][$];
+
+  function automatic int word_of(input int bank, input int row);
+    return row * NumBanks + bank;
+  endfunction
+
+  function automatic logic [WordW-1:0] model_value(input int w);
+    if (hist.exists(w) && hist[w].size() > 0) begin
+      return hist[w][0].v;
+    end
+    return '0;
+  endfunction
+
+  function automatic void model_write(input int w, input int t, input logic [WordW-1:0] v);
+    ent_t e;
+    e.t    = t;
+    e.v    = v;
+    e.flip = FlipNone;
+    hist[w].push_front(e);
+    if (hist[w].size() > HistDepth) begin
+      void'(hist[w].pop_back());
+    end
+  endfunction
+
+  function automatic void model_mark(input int w, input flip_e kind);
+    ent_t e;
+    if (!hist.exists(w) || hist[w].size() == 0) begin
+      e.t    = -1000;
+      e.v    = '0;
+      e.flip = kind;
+      hist[w].push_front(e);
+    end else begin
+      hist[w][0].flip = kind;
+    end
+  endfunction
+
+  // corrected-word count window, as a range where a race leaves it open
+  int ecc_sum;
+  int ecc_min;
+  int ecc_max;
+
+  function automatic void check_read(input int c, input int t, input int bank, input int row,
+                                     input logic [WordW-1:0] data, input logic poison);
+    int w;
+    bit base;
+    bit hit_clean;
+    bit hit_single;
+    bit hit_double;
+    ent_t cands[$];
+    ent_t e;
+
+    w    = word_of(bank, row);
+    base = 1'b0;
+    if (hist.exists(w)) begin
+      foreach (hist[w][i]) begin
+        if (hist[w][i].t <= t) begin
+          cands.push_back(hist[w][i]);
+          if (hist[w][i].t <= t - WrToRd) begin
+            base = 1'b1;
+            break;
+          end
+        end
+      end
+    end
+    if (!base) begin
+      e.t    = -1000;
+      e.v    = '0;
+      e.flip = FlipNone;
+      cands.push_back(e);
+    end
+
+    hit_clean  = 1'b0;
+    hit_single = 1'b0;
+    hit_double = 1'b0;
+    foreach (cands[i]) begin
+      if (cands[i].flip == FlipDouble) begin
+        hit_double |= poison;
+      end else if (!poison && cands[i].v == data) begin
+        if (cands[i].flip == FlipSingle) begin
+          hit_single = 1'b1;
+        end else begin
+          hit_clean = 1'b1;
+        end
+      end
+    end
+
+    check(hit_clean || hit_single || hit_double, $sformatf(
+          "read client %0d granted %0d bank %0d row %0d: data %h poison %0b, model %h",
+          c,
+          t,
+          bank,
+          row,
+          data,
+          poison,
+          cands[0].v
+          ));
+    if (hit_single && !hit_clean) begin
+      ecc_min++;
+    end
+    if (hit_single) begin
+      ecc_max++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Request patterns
+  // ===========================================================================
+
+  typedef enum int {
+    PatQuarter,
+    PatHalf,
+    PatRow64,
+    PatRow128,
+    PatStride,
+    PatInterleave
+  } pat_e;
+
+  // region-relative word addresses of one request of an NTT-shaped pattern
+  function automatic int_q_t pattern(input pat_e kind, input int log_n, input int slot, input int k,
+                                     input int stride_log);
+    int_q_t rels;
+    int     n;
+    int     base;
+    n    = 1 << log_n;
+    base = slot * n;
+    case (kind)
+      PatQuarter: begin
+        for (int q = 0; q < 4; q++) begin
+          for (int j = 0; j < 16; j++) begin
+            rels.push_back(base + 16 * k + j + q * (n / 4));
+          end
+        end
+      end
+      PatHalf: begin
+        for (int h = 0; h < 2; h++) begin
+          for (int j = 0; j < 32; j++) begin
+            rels.push_back(base + 32 * k + j + h * (n / 2));
+          end
+        end
+      end
+      PatRow64: begin
+        for (int j = 0; j < 64; j++) begin
+          rels.push_back(base + 64 * k + j);
+        end
+      end
+      PatRow128: begin
+        for (int j = 0; j < 128; j++) begin
+          rels.push_back(base + 128 * k + j);
+        end
+      end
+      PatInterleave: begin
+        for (int g = 0; g < 4; g++) begin
+          for (int j = 0; j < 16; j++) begin
+            rels.push_back(base + 128 * (k / 2) + 32 * g + 16 * (k % 2) + j);
+          end
+        end
+      end
+      default: begin
+        for (int h = 0; h < 2; h++) begin
+          for (int j = 0; j < 32; j++) begin
+            rels.push_back(base + 32 * k + j + h * (1 << stride_log));
+          end
+        end
+      end
+    endcase
+    return rels;
+  endfunction
+
+  // requests of one pattern kind per transform
+  function automatic int pattern_count(input pat_e kind, input int log_n, input int stride_log);
+    case (kind)
+      PatRow128: return (1 << log_n) / 128;
+      PatStride: return (1 << log_n) / (2 << stride_log) * (1 << stride_log) / 32;
+      default:   return (1 << log_n) / 64;
+    endcase
+  endfunction
+
+  // k-th request of a stride pattern, skipping groups already in the upper half
+  function automatic int stride_k(input int k, input int stride_log);
+    int groups;
+    groups = (1 << stride_log) / 32;
+    return (k / groups) * 2 * groups + (k % groups);
+  endfunction
+
+  function automatic bit distinct_banks(input int_q_t rels);
+    logic [NumBanks-1:0] seen;
+    logic [BankW-1:0]    bank;
+    seen = '0;
+    foreach (rels[i]) begin
+      bank = vz_skew_bank(RelAddrW'(rels[i]));
+      if (seen[bank]) begin
+        return 1'b0;
+      end
+      seen[bank] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic spad_rd_req_t rd_from_words(input int page, input int_q_t rels);
+    spad_rd_req_t             r;
+    logic         [BankW-1:0] bank;
+    r       = '0;
+    r.valid = 1'b1;
+    foreach (rels[i]) begin
+      bank        = vz_skew_bank(RelAddrW'(rels[i]));
+      r.en[bank]  = 1'b1;
+      r.row[bank] = vz_spad_row(PageW'(page), RelAddrW'(rels[i]));
+    end
+    return r;
+  endfunction
+
+  function automatic spad_wr_req_t wr_from_rd(input spad_rd_req_t r);
+    spad_wr_req_t w;
+    w       = '0;
+    w.valid = r.valid;
+    w.en    = r.en;
+    w.row   = r.row;
+    for (int b = 0; b < NumBanks; b++) begin
+      w.data[b] = $urandom();
+    end
+    return w;
+  endfunction
+
+  // ===========================================================================
+  // Client stimulus
+  // ===========================================================================
+
+  typedef enum int {
+    TrafficRandom,
+    TrafficFullRow,
+    TrafficSweep,
+    TrafficRate,
+    TrafficHalt
+  } traffic_e;
+
+  traffic_e traffic;
+  bit       rd_on       [NumRd];
+  bit       wr_on       [NumWr];
+  int       max_backoff;
+  int       row_lo;
+  int       row_span;
+  int       struct_pct;
+  bit       bias_scrub;
+
+  // sweep and rate state
+  int       sweep_row;
+  pat_e     rate_pat;
+  int       rate_k      [NumRd];
+  int       rate_gnt    [NumRd];
+  int       rate_cycles;
+
+  function automatic spad_rd_req_t random_rd();
+    spad_rd_req_t r;
+    int           density;
+    int           log_n;
+    int           slot;
+    int           page;
+    int           shape;
+    int_q_t       rels;
+    pat_e         kind;
+
+    r       = '0;
+    r.valid = 1'b1;
+    if ($urandom_range(0, 99) >= struct_pct) begin
+      density = $urandom_range(1, 100);
+      for (int b = 0; b < NumBanks; b++) begin
+        if ($urandom_range(0, 99) < density) begin
+          r.en[b]  = 1'b1;
+          r.row[b] = SpadRowW'(row_lo + $urandom_range(0, row_span - 1));
+        end
+      end
+      return r;
+    end
+
+    // structured request in a random region of the whole scratchpad
+    case ($urandom_range(
+        0, 2
+    ))
+      0:       log_n = 12;
+      1:       log_n = 13;
+      default: log_n = 16;
+    endcase
+    slot  = $urandom_range(0, 2);
+    page  = $urandom_range(0, Pages - ((slot + 1) << log_n) / int'(PageWords));
+    shape = $urandom_range(0, 3);
+    kind  = pat_e'(shape);
+    rels  = pattern(kind, log_n, slot, $urandom_range(0, pattern_count(kind, log_n, 0) - 1), 0);
+    check(distinct_banks(rels), "structured request has a bank conflict");
+    return rd_from_words(page, rels);
+  endfunction
+
+  function automatic spad_rd_req_t full_row_rd();
+    spad_rd_req_t r;
+    r       = '0;
+    r.valid = 1'b1;
+    r.en    = '1;
+    for (int b = 0; b < NumBanks; b++) begin
+      r.row[b] = SpadRowW'($urandom_range(0, Rows - 1));
+    end
+    return r;
+  endfunction
+
+  // writes aimed at the row the scrubber works on, to race its write-back
+  function automatic spad_wr_req_t scrub_race_wr();
+    spad_rd_req_t r;
+    int           row;
+    r       = '0;
+    r.valid = 1'b1;
+    for (int b = 0; b < NumBanks; b++) begin
+      if ($urandom_range(0, 1) == 1) begin
+        row      = (int'(u_spad.u_scrub.row_q) + $urandom_range(0, 2)) % Rows;
+        r.en[b]  = 1'b1;
+        r.row[b] = SpadRowW'(row);
+      end
+    end
+    return wr_from_rd(r);
+  endfunction
+
+  function automatic spad_rd_req_t rate_rd(input int c);
+    int_q_t rels;
+    if (c == 0) begin
+      rels = pattern(PatQuarter, 13, 1, rate_k[c] % pattern_count(PatQuarter, 13, 0), 0);
+    end else begin
+      rels = pattern(rate_pat, 13, 2, rate_k[c] % pattern_count(rate_pat, 13, 0), 0);
+    end
+    return rd_from_words(5, rels);
+  endfunction
+
+  // ===========================================================================
+  // Engine: drives clients and checks every cycle
+  // ===========================================================================
+
+  typedef struct {
+    int           t;
+    spad_rd_req_t req;
+  } pend_t;
+
+  pend_t        pend            [NumRd] [$];
+  bit           rd_active       [NumRd];
+  spad_rd_req_t rd_cur          [NumRd];
+  int           rd_backoff      [NumRd];
+  int           rd_wait         [NumRd];
+  bit           wr_active       [NumWr];
+  spad_wr_req_t wr_cur          [NumWr];
+  int           wr_backoff      [NumWr];
+  int           wr_wait         [NumWr];
+  int           max_rd_wait;
+  int           max_wr_wait;
+  int           first_gnt_cycle;
+  int           zero_gnt_cycles;
+
+  // scrub error events expected by the directed scrub test
+  int           ded_expect      [    $];
+  int           ded_seen;
+
+  function automatic bit rd_wants(input int c);
+    case (traffic)
+      TrafficRandom:  return rd_on[c];
+      TrafficFullRow: return rd_on[c];
+      TrafficSweep:   return (c == 0) && (sweep_row < Rows);
+      TrafficRate:    return rd_on[c];
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  function automatic spad_rd_req_t rd_next(input int c);
+    case (traffic)
+      TrafficFullRow: return full_row_rd();
+      TrafficRate:    return rate_rd(c);
+      TrafficSweep: begin
+        spad_rd_req_t r;
+        r       = '0;
+        r.valid = 1'b1;
+        r.en    = '1;
+        for (int b = 0; b < NumBanks; b++) begin
+          r.row[b] = SpadRowW'(sweep_row);
+        end
+        return r;
+      end
+      default:        return random_rd();
+    endcase
+  endfunction
+
+  function automatic spad_wr_req_t wr_next();
+    if (traffic == TrafficFullRow) begin
+      return wr_from_rd(full_row_rd());
+    end
+    if (bias_scrub && $urandom_range(0, 1) == 1) begin
+      return scrub_race_wr();
+    end
+    return wr_from_rd(random_rd());
+  endfunction
+
+  function automatic void check_responses();
+    pend_t p;
+    for (int c = 0; c < NumRd; c++) begin
+      if (rd_rsp[c].valid) begin
+        check(pend[c].size() > 0 && pend[c][0].t == cyc - Latency, $sformatf(
+              "read client %0d: response without a grant %0d cycles before", c, Latency));
+        if (pend[c].size() > 0) begin
+          p = pend[c].pop_front();
+          for (int b = 0; b < NumBanks; b++) begin
+            if (p.req.en[b]) begin
+              check_read(c, p.t, b, int'(p.req.row[b]), rd_rsp[c].data[b], rd_rsp[c].poison[b]);
+            end
+          end
+          check((rd_rsp[c].poison & ~p.req.en) == '0, $sformatf(
+                "read client %0d: poison on a bank it did not read", c));
+        end
+      end else begin
+        check(pend[c].size() == 0 || pend[c][0].t > cyc - Latency, $sformatf(
+              "read client %0d: no response %0d cycles after the grant", c, Latency));
+      end
+    end
+  endfunction
+
+  function automatic void check_event();
+    int detail;
+    bit known;
+    if (!err_event.valid) begin
+      return;
+    end
+    detail = int'(err_event.detail);
+    known  = 1'b0;
+    foreach (ded_expect[i]) begin
+      if (ded_expect[i] == detail) begin
+        known = 1'b1;
+      end
+    end
+    check(
+        known && !err_event.has_job && err_event.cause == CauseScrubDed &&
+          err_event.detail[63:SpadRowW+BankW] == '0 && err_event.job == '0 &&
+          err_event.step == '0 && err_event.limb == '0,
+        $sformatf("unexpected error event cause %0d detail %h", err_event.cause, err_event.detail));
+    ded_seen++;
+  endfunction
+
+  // drive the held or a new request of every client
+  function automatic void drive_requests();
+    for (int c = 0; c < NumRd; c++) begin
+      if (!rd_active[c]) begin
+        if (rd_backoff[c] > 0) begin
+          rd_backoff[c]--;
+        end else if (rd_wants(c)) begin
+          rd_cur[c]    = rd_next(c);
+          rd_active[c] = 1'b1;
+        end
+      end else if (traffic == TrafficRandom && $urandom_range(0, 15) == 0) begin
+        rd_cur[c] = rd_next(c);
+      end
+      rd_req[c] = rd_active[c] ? rd_cur[c] : '0;
+    end
+
+    for (int c = 0; c < NumWr; c++) begin
+      if (!wr_active[c]) begin
+        if (wr_backoff[c] > 0) begin
+          wr_backoff[c]--;
+        end else if ((traffic == TrafficRandom || traffic == TrafficFullRow) && wr_on[c]) begin
+          wr_cur[c]    = wr_next();
+          wr_active[c] = 1'b1;
+        end
+      end else if (traffic == TrafficRandom && $urandom_range(0, 15) == 0) begin
+        wr_cur[c] = wr_next();
+      end
+      wr_req[c] = wr_active[c] ? wr_cur[c] : '0;
+    end
+  endfunction
+
+  // grants settle combinationally from the requests driven half a cycle ago
+  function automatic void take_grants();
+    pend_t p;
+    bit    any_rd;
+
+    check((rd_gnt == '0 && wr_gnt == '0) || (rst_n && clear_done),
+          "grant before the clear sweep finished");
+    if (first_gnt_cycle < 0 && (rd_gnt != '0 || wr_gnt != '0)) begin
+      first_gnt_cycle = cyc;
+    end
+
+    for (int i = 0; i < NumRd; i++) begin
+      check(!rd_gnt[i] || rd_req[i].valid, "read grant without a request");
+      for (int j = i + 1; j < NumRd; j++) begin
+        check(!(rd_gnt[i] && rd_gnt[j]) || (rd_req[i].en & rd_req[j].en) == '0, $sformatf(
+              "read clients %0d and %0d granted on one bank", i, j));
+      end
+    end
+    for (int i = 0; i < NumWr; i++) begin
+      check(!wr_gnt[i] || wr_req[i].valid, "write grant without a request");
+      for (int j = i + 1; j < NumWr; j++) begin
+        check(!(wr_gnt[i] && wr_gnt[j]) || (wr_req[i].en & wr_req[j].en) == '0, $sformatf(
+              "write clients %0d and %0d granted on one bank", i, j));
+      end
+    end
+
+    any_rd = 1'b0;
+    for (int c = 0; c < NumRd; c++) begin
+      any_rd |= rd_req[c].valid;
+      if (rd_req[c].valid && clear_done && rst_n) begin
+        if (rd_gnt[c]) begin
+          rd_wait[c] = 0;
+        end else begin
+          rd_wait[c]++;
+          if (rd_wait[c] > max_rd_wait) begin
+            max_rd_wait = rd_wait[c];
+          end
+          check(rd_wait[c] < RdBound, $sformatf("read client %0d waited %0d cycles", c, rd_wait[c]
+                ));
+        end
+      end else begin
+        rd_wait[c] = 0;
+      end
+      if (rd_gnt[c]) begin
+        p.t   = cyc;
+        p.req = rd_req[c];
+        pend[c].push_back(p);
+        rd_active[c]  = 1'b0;
+        rd_backoff[c] = $urandom_range(0, max_backoff);
+        rate_gnt[c]++;
+        rate_k[c]++;
+        if (traffic == TrafficSweep && c == 0) begin
+          sweep_row++;
+        end
+      end
+    end
+    if (any_rd && rd_gnt == '0 && clear_done) begin
+      zero_gnt_cycles++;
+    end
+    rate_cycles++;
+
+    for (int c = 0; c < NumWr; c++) begin
+      if (wr_req[c].valid && clear_done && rst_n) begin
+        if (wr_gnt[c]) begin
+          wr_wait[c] = 0;
+        end else begin
+          wr_wait[c]++;
+          if (wr_wait[c] > max_wr_wait) begin
+            max_wr_wait = wr_wait[c];
+          end
+          check(wr_wait[c] < WrBound, $sformatf("write client %0d waited %0d cycles", c, wr_wait[c]
+                ));
+        end
+      end else begin
+        wr_wait[c] = 0;
+      end
+      if (wr_gnt[c]) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (wr_req[c].en[b]) begin
+            model_write(word_of(b, int'(wr_req[c].row[b])), cyc, wr_req[c].data[b]);
+          end
+        end
+        wr_active[c]  = 1'b0;
+        wr_backoff[c] = $urandom_range(0, max_backoff);
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_responses();
+      check_event();
+      ecc_sum += int'(ecc_corr);
+    end
+    drive_requests();
+    #1;
+    // checked after a settling delay, the reset may fall on this very edge
+    if (!rst_n) begin
+      for (int c = 0; c < NumRd; c++) begin
+        pend[c].delete();
+        check(!rd_rsp[c].valid, "read response during reset");
+      end
+      check(!clear_done && err_event == '0 && ecc_corr == '0, "outputs not reset");
+    end
+    take_grants();
+  end
+
+  // ===========================================================================
+  // Sequence helpers
+  // ===========================================================================
+
+  function automatic bit idle_pipeline();
+    bit idle;
+    idle = 1'b1;
+    for (int c = 0; c < NumRd; c++) begin
+      idle &= !rd_active[c] && pend[c].size() == 0;
+    end
+    for (int c = 0; c < NumWr; c++) begin
+      idle &= !wr_active[c];
+    end
+    return idle;
+  endfunction
+
+  // stop new requests, let held ones finish and drain the read pipeline
+  task automatic quiesce();
+    int n;
+    traffic = TrafficHalt;
+    n       = 0;
+    while (!idle_pipeline() && n < 1000) begin
+      step();
+      n++;
+    end
+    check(idle_pipeline(), "clients did not drain");
+    step(Latency + 3);
+  endtask
+
+  task automatic set_clients(input bit rd_all, input bit wr_all);
+    for (int c = 0; c < NumRd; c++) begin
+      rd_on[c] = rd_all;
+    end
+    for (int c = 0; c < NumWr; c++) begin
+      wr_on[c] = wr_all;
+    end
+  endtask
+
+  // every word against the model, data bits directly and zero words whole
+  task automatic check_memory(input bit exact);
+    int errors;
+    int w;
+    errors = 0;
+    for (int r = 0; r < Rows; r++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        acc_row[b] = r;
+        acc_op[b]  = AccPeek;
+      end
+      step();
+      for (int b = 0; b < NumBanks; b++) begin
+        w = word_of(b, r);
+        if (acc_data[b][WordW-1:0] != model_value(
+                w
+            ) || (exact && model_value(
+                w
+            ) == '0 && acc_data[b] != '0)) begin
+          errors++;
+        end
+      end
+    end
+    check(errors == 0, $sformatf("%0d words differ from the model", errors));
+  endtask
+
+  task automatic wait_clear(input string what);
+    int n;
+    n = 0;
+    while (!clear_done && n < Rows + 100) begin
+      step();
+      n++;
+    end
+    check(clear_done, {what, ": clear sweep did not finish"});
+    $display("%s: clear sweep took %0d cycles", what, n);
+    check(n >= Rows - 2 && n <= Rows + 2, {what, ": clear sweep length"});
+  endtask
+
+  // ===========================================================================
+  // Fault injection helpers
+  // ===========================================================================
+
+  typedef struct {
+    int               bank;
+    int               row;
+    logic [CodeW-1:0] mask;
+  } flip_t;
+
+  flip_t flips[$];
+
+  // inject while the pipeline is quiet, so the model knows the stored word
+  task automatic inject_flips(input int count, input int double_pct);
+    flip_t f;
+    int    used[int];
+    for (int i = 0; i < count; i++) begin
+      do begin
+        f.bank = $urandom_range(0, NumBanks - 1);
+        f.row  = row_lo + $urandom_range(0, row_span - 1);
+      end while (used.exists(
+          word_of(f.bank, f.row)
+      ));
+      used[word_of(f.bank, f.row)] = 1;
+      if ($urandom_range(0, 99) < double_pct) begin
+        f.mask = two_bit_mask();
+        model_mark(word_of(f.bank, f.row), FlipDouble);
+      end else begin
+        f.mask = bit_mask($urandom_range(0, CodeW - 1));
+        model_mark(word_of(f.bank, f.row), FlipSingle);
+      end
+      flips.push_back(f);
+      acc_row[f.bank]  = f.row;
+      acc_mask[f.bank] = f.mask;
+      acc_op[f.bank]   = AccXor;
+      step();
+    end
+  endtask
+
+  // undo flips on words no client has rewritten since
+  task automatic repair_flips();
+    int w;
+    foreach (flips[i]) begin
+      w = word_of(flips[i].bank, flips[i].row);
+      if (hist[w][0].flip != FlipNone) begin
+        hist[w][0].flip         = FlipNone;
+        acc_row[flips[i].bank]  = flips[i].row;
+        acc_mask[flips[i].bank] = flips[i].mask;
+        acc_op[flips[i].bank]   = AccXor;
+        step();
+      end
+    end
+    flips.delete();
+  endtask
+
+  task automatic peek_word(input int bank, input int row, output logic [CodeW-1:0] code);
+    acc_row[bank] = row;
+    acc_op[bank]  = AccPeek;
+    step();
+    code = acc_data[bank];
+  endtask
+
+  task automatic xor_word(input int bank, input int row, input logic [CodeW-1:0] mask);
+    acc_row[bank]  = row;
+    acc_mask[bank] = mask;
+    acc_op[bank]   = AccXor;
+    step();
+  endtask
+
+  // ===========================================================================
+  // Test phases
+  // ===========================================================================
+
+  // random traffic with flips injected between bursts, counts checked exactly
+  task automatic phase_random(input string name, input int bursts, input int burst_cycles,
+                              input int backoff, input int lo, input int span, input int structured,
+                              input int flips_per_burst);
+    $display("%s: %0d bursts of %0d cycles, rows %0d..%0d", name, bursts, burst_cycles, lo,
+             lo + span - 1);
+    max_backoff = backoff;
+    row_lo      = lo;
+    row_span    = span;
+    struct_pct  = structured;
+    for (int i = 0; i < bursts; i++) begin
+      inject_flips(flips_per_burst, 30);
+      ecc_sum = 0;
+      ecc_min = 0;
+      ecc_max = 0;
+      set_clients(1'b1, 1'b1);
+      traffic = TrafficRandom;
+      step(burst_cycles);
+      quiesce();
+      check(ecc_sum >= ecc_min && ecc_sum <= ecc_max, $sformatf(
+            "%s: %0d corrected words counted, expected %0d..%0d", name, ecc_sum, ecc_min, ecc_max));
+      repair_flips();
+    end
+    $display("%s: corrected words counted %0d in the last burst", name, ecc_sum);
+  endtask
+
+  task automatic phase_skew();
+    int           log_n   [3];
+    int           pages   [3];
+    int           checked;
+    int           bad;
+    int_q_t       rels;
+    spad_rd_req_t req_a;
+    spad_rd_req_t req_b;
+    log_n   = '{12, 13, 16};
+    pages   = '{3, 5, 8};
+    checked = 0;
+    bad     = 0;
+    for (int i = 0; i < 3; i++) begin
+      for (int slot = 0; slot < 3; slot++) begin
+        for (int kind = 0; kind <= int'(PatInterleave); kind++) begin
+          for (int e = 5; e < ((kind == int'(PatStride)) ? log_n[i] : 6); e++) begin
+            for (int k = 0; k < pattern_count(pat_e'(kind), log_n[i], e); k++) begin
+              rels = pattern(pat_e'(kind), log_n[i], slot,
+                             (kind == int'(PatStride)) ? stride_k(k, e) : k, e);
+              // one enabled bank per word of the request in the region
+              req_a = rd_from_words(pages[i], rels);
+              if (!distinct_banks(rels) || $countones(req_a.en) != rels.size()) begin
+                bad++;
+              end
+              checked++;
+            end
+          end
+        end
+      end
+    end
+    check(bad == 0, $sformatf("skew: %0d of %0d patterns have a bank conflict", bad, checked));
+    $display("skew: %0d NTT request patterns at base pages 3, 5 and 8, %0d with a bank conflict",
+             checked, bad);
+    // the region base moves rows only, never banks
+    for (int i = 0; i < 3; i++) begin
+      rels  = pattern(PatQuarter, log_n[i], 1, 7, 0);
+      req_a = rd_from_words(pages[i], rels);
+      req_b = rd_from_words(0, rels);
+      check(req_a.en == req_b.en, "skew depends on the region base");
+    end
+  endtask
+
+  task automatic phase_rate();
+    real rate0;
+    real rate1;
+    quiesce();
+    set_clients(1'b0, 1'b0);
+
+    // one client alone is never refused
+    rd_on[0]    = 1'b1;
+    max_backoff = 0;
+    rate_gnt    = '{default: 0};
+    rate_k      = '{default: 0};
+    rate_cycles = 0;
+    traffic     = TrafficRate;
+    step(256);
+    rate0 = real'(rate_gnt[0]) / real'(rate_cycles);
+    check(rate0 > 0.99, $sformatf("rate: NTT reads alone granted %0.3f", rate0));
+    quiesce();
+
+    // a second client on half rows, then on alternating 16-word groups
+    rd_on[1] = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      rate_pat    = (i == 0) ? PatRow64 : PatInterleave;
+      rate_gnt    = '{default: 0};
+      rate_k      = '{default: 0};
+      rate_cycles = 0;
+      traffic     = TrafficRate;
+      step(4096);
+      rate0 = real'(rate_gnt[0]) / real'(rate_cycles);
+      rate1 = real'(rate_gnt[1]) / real'(rate_cycles);
+      if (i == 0) begin
+        $display("rate: four 16-word groups %0.3f beside alternating row halves %0.3f", rate0,
+                 rate1);
+      end else begin
+        $display("rate: four 16-word groups %0.3f beside alternating 16-word groups %0.3f", rate0,
+                 rate1);
+      end
+      check(rate0 > 0.45 && rate1 > 0.45, "rate: rotating priority shares the banks fairly");
+      quiesce();
+    end
+    quiesce();
+    set_clients(1'b0, 1'b0);
+  endtask
+
+  task automatic phase_starve();
+    $display("starve: every client asks for all banks, forced scrub slots");
+    max_rd_wait         = 0;
+    max_wr_wait         = 0;
+    regs.scrub_en       = 1'b1;
+    regs.scrub_interval = 24'd1;
+    max_backoff         = 0;
+    set_clients(1'b1, 1'b1);
+    traffic = TrafficFullRow;
+    step(3000);
+    quiesce();
+    regs.scrub_en = 1'b0;
+    step(20);
+    $display("starve: longest wait %0d read, %0d write cycles (bounds %0d, %0d)", max_rd_wait,
+             max_wr_wait, RdBound - 1, WrBound - 1);
+    check(max_rd_wait > 0 && max_wr_wait > 0, "starve: clients did compete");
+  endtask
+
+  // scrub alone finds and repairs single errors, reports double errors
+  task automatic phase_scrub_idle();
+    int               row;
+    int               banks[3];
+    logic [CodeW-1:0] orig [3];
+    logic [CodeW-1:0] dmask[2];
+    logic [CodeW-1:0] code;
+    int               n;
+    bit               done;
+
+    $display("scrub: idle slots only, single and double errors");
+    quiesce();
+    set_clients(1'b0, 1'b0);
+
+    // three single errors, two of them in one row
+    row   = $urandom_range(0, Rows - 1);
+    banks = '{3, 77, 120};
+    for (int i = 0; i < 3; i++) begin
+      peek_word(banks[i], (i == 2) ? (row + 100) % Rows : row, orig[i]);
+      xor_word(banks[i], (i == 2) ? (row + 100) % Rows : row, bit_mask($urandom_range(0, CodeW - 1)
+               ));
+    end
+    ecc_sum             = 0;
+    regs.scrub_interval = '0;
+    regs.scrub_en       = 1'b1;
+    n                   = 0;
+    done                = 1'b0;
+    while (!done && n < Rows * 8) begin
+      step(64);
+      n += 64;
+      done = 1'b1;
+      for (int i = 0; i < 3; i++) begin
+        peek_word(banks[i], (i == 2) ? (row + 100) % Rows : row, code);
+        done &= (code == orig[i]);
+      end
+    end
+    check(done, "scrub: single errors not written back");
+    step(8);
+    check(ecc_sum == 3, $sformatf("scrub: %0d corrected words counted, expected 3", ecc_sum));
+    $display("scrub: three single errors repaired within %0d cycles", n);
+
+    // two double errors in one row, each reported once with its address
+    row = $urandom_range(0, Rows - 1);
+    for (int i = 0; i < 2; i++) begin
+      ded_expect.push_back(int'({SpadRowW'(row), BankW'(banks[i])}));
+      dmask[i] = two_bit_mask();
+      xor_word(banks[i], row, dmask[i]);
+    end
+    ded_seen = 0;
+    n        = 0;
+    while (ded_seen < 2 && n < Rows * 8) begin
+      step();
+      n++;
+    end
+    check(ded_seen == 2, $sformatf("scrub: %0d double error events, expected 2", ded_seen));
+    $display("scrub: double errors reported after %0d cycles", n);
+    regs.scrub_en = 1'b0;
+    step(20);
+    check(ded_seen == 2, "scrub: double error reported more than once in one pass");
+    ded_expect.delete();
+    for (int i = 0; i < 2; i++) begin
+      xor_word(banks[i], row, dmask[i]);
+    end
+    ecc_sum = 0;
+    step(20);
+  endtask
+
+  // forced slots every interval while clients read every bank in every cycle
+  task automatic phase_scrub_forced();
+    localparam int Interval = 8;
+    localparam int Cycles = 4096;
+    int               restored;
+    int               forced;
+    logic [CodeW-1:0] code;
+    logic [CodeW-1:0] orig     [Rows];
+
+    $display("scrub: forced slots every %0d cycles under full read traffic", Interval);
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    // one single error in every row
+    for (int r = 0; r < Rows; r++) begin
+      peek_word(r % NumBanks, r, orig[r]);
+      xor_word(r % NumBanks, r, bit_mask(r % CodeW));
+    end
+    regs.scrub_interval = 24'(Interval);
+    regs.scrub_en       = 1'b1;
+    zero_gnt_cycles     = 0;
+    for (int c = 0; c < NumRd; c++) begin
+      rd_on[c] = 1'b1;
+    end
+    max_backoff = 0;
+    traffic     = TrafficFullRow;
+    step(Cycles);
+    forced = zero_gnt_cycles;
+    quiesce();
+    regs.scrub_en = 1'b0;
+    step(20);
+    restored = 0;
+    for (int r = 0; r < Rows; r++) begin
+      peek_word(r % NumBanks, r, code);
+      if (code == orig[r]) begin
+        restored++;
+      end else begin
+        xor_word(r % NumBanks, r, bit_mask(r % CodeW));
+      end
+    end
+    $display("scrub: %0d forced slots and %0d rows repaired in %0d cycles", forced, restored,
+             Cycles);
+    check(forced >= Cycles / Interval - 2 && forced <= Cycles / Interval + 2,
+          "scrub: forced slot count");
+    check(restored >= forced - 2, "scrub: forced slots repaired their rows");
+    set_clients(1'b0, 1'b0);
+  endtask
+
+  // scrub write-back racing client writes to the row it is working on
+  task automatic phase_scrub_race();
+    int races;
+    $display("scrub: write-back racing client writes, single errors everywhere");
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    for (int r = 0; r < Rows; r++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        acc_row[b]  = r;
+        acc_mask[b] = bit_mask((r + b) % CodeW);
+        acc_op[b]   = AccXor;
+      end
+      step();
+    end
+    regs.scrub_interval = 24'd4;
+    regs.scrub_en       = 1'b1;
+    bias_scrub          = 1'b1;
+    row_lo              = 0;
+    row_span            = Rows;
+    struct_pct          = 20;
+    max_backoff         = 2;
+    set_clients(1'b1, 1'b1);
+    traffic = TrafficRandom;
+    races   = 0;
+    for (int i = 0; i < 12000; i++) begin
+      step();
+      if ((u_spad.u_scrub.pending_q & u_spad.u_scrub.wr_hit_i) != '0 ||
+          (u_spad.u_scrub.rsp_valid_i &&
+           (u_spad.u_scrub.rsp_single_i & u_spad.u_scrub.dirty_q) != '0)) begin
+        races++;
+      end
+    end
+    quiesce();
+    bias_scrub    = 1'b0;
+    regs.scrub_en = 1'b0;
+    $display("scrub: %0d cycles with a corrected word dropped for a client write", races);
+    check(races > 0, "scrub: write-back race was exercised");
+
+    // read everything back through the decoders
+    set_clients(1'b0, 1'b0);
+    sweep_row   = 0;
+    max_backoff = 0;
+    traffic     = TrafficSweep;
+    while (sweep_row < Rows) begin
+      step();
+    end
+    quiesce();
+
+    // one idle-slot pass repairs what is left, the data must not change
+    regs.scrub_interval = '0;
+    regs.scrub_en       = 1'b1;
+    step(Rows * 6);
+    regs.scrub_en = 1'b0;
+    step(20);
+    check_memory(1'b0);
+  endtask
+
+  // asynchronous reset in the middle of traffic, requests waiting through it
+  task automatic phase_reset();
+    $display("reset: in mid-traffic with the scrubber running");
+    regs.scrub_interval = 24'd16;
+    regs.scrub_en       = 1'b1;
+    row_lo              = 0;
+    row_span            = 64;
+    struct_pct          = 30;
+    max_backoff         = 1;
+    set_clients(1'b1, 1'b1);
+    traffic = TrafficRandom;
+    step($urandom_range(200, 400));
+    // anywhere from the rising edge to just before the engine samples
+    #($urandom_range(1, HalfClk - 1));
+    rst_n = 1'b0;
+    hist.delete();
+    step(3);
+    first_gnt_cycle = -1;
+    @(negedge clk);
+    #3;
+    rst_n = 1'b1;
+    #1;
+    wait_clear("reset");
+    check(first_gnt_cycle == cyc - 1 || first_gnt_cycle == cyc, $sformatf(
+          "reset: first grant in cycle %0d, clear done in %0d", first_gnt_cycle, cyc));
+    step(300);
+    quiesce();
+    regs.scrub_en = 1'b0;
+    step(20);
+    check_memory(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    n_pass          = 0;
+    n_fail          = 0;
+    cyc             = 0;
+    regs            = '0;
+    rd_req          = '0;
+    wr_req          = '0;
+    traffic         = TrafficHalt;
+    bias_scrub      = 1'b0;
+    max_backoff     = 0;
+    row_lo          = 0;
+    row_span        = Rows;
+    struct_pct      = 30;
+    first_gnt_cycle = -1;
+    for (int c = 0; c < NumRd; c++) begin
+      rd_active[c]  = 1'b0;
+      rd_backoff[c] = 0;
+      rd_wait[c]    = 0;
+    end
+    for (int c = 0; c < NumWr; c++) begin
+      wr_active[c]  = 1'b0;
+      wr_backoff[c] = 0;
+      wr_wait[c]    = 0;
+    end
+    set_clients(1'b0, 1'b0);
+
+    // reset from random state, again during the clear sweep
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    step(700);
+    check(!clear_done, "clear done too early");
+    rst_n = 1'b0;
+    step(2);
+
+    // requests wait from the first cycle after reset
+    row_lo     = 0;
+    row_span   = 16;
+    struct_pct = 0;
+    set_clients(1'b1, 1'b1);
+    traffic = TrafficRandom;
+    @(negedge clk);
+    #3;
+    rst_n = 1'b1;
+    #1;
+    wait_clear("power-on");
+    check(first_gnt_cycle == cyc - 1 || first_gnt_cycle == cyc, $sformatf(
+          "power-on: first grant in cycle %0d, clear done in %0d", first_gnt_cycle, cyc));
+    quiesce();
+    check_memory(1'b1);
+
+    phase_skew();
+    phase_random("random", 6, 1500, 3, 0, Rows, 30, 40);
+    phase_random("hazard", 6, 1000, 0, 100, 4, 0, 16);
+    phase_rate();
+    phase_starve();
+    phase_scrub_idle();
+    phase_scrub_forced();
+    phase_scrub_race();
+    phase_reset();
+    phase_random("after reset", 2, 1000, 1, 0, 32, 0, 16);
+
+    $display("cycles %0d, longest wait %0d read, %0d write", cyc, max_rd_wait, max_wr_wait);
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    if (n_fail != 0) begin
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,390 @@
+// =============================================================================
+// vz_spad.sv : banked SECDED scratchpad with arbiters, clear and scrub
+// =============================================================================
+
+module vz_spad
+  import vz_pkg::*;
+#(
+  parameter vz_cfg_t     Cfg          = VzDefaultCfg,
+  parameter int unsigned NumRdClients = 2,
+  parameter int unsigned NumWrClients = 2
+) (
+  input logic     clk_i,
+  input logic     rst_ni,
+  // only the scrub fields of the register block are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input vz_regs_t regs_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input  spad_rd_req_t [NumRdClients-1:0] rd_req_i,
+  output logic         [NumRdClients-1:0] rd_gnt_o,
+  output spad_rd_rsp_t [NumRdClients-1:0] rd_rsp_o,
+
+  input  spad_wr_req_t [NumWrClients-1:0] wr_req_i,
+  output logic         [NumWrClients-1:0] wr_gnt_o,
+
+  output logic             clear_done_o,
+  output logic       [7:0] ecc_corr_o,
+  output err_event_t       err_event_o
+);
+
+  localparam int unsigned AddrW = $clog2(Cfg.SpadRows);
+  localparam int unsigned NumWrSrc = NumWrClients + 1;
+  localparam int unsigned ScrubWr = NumWrClients;
+  localparam int unsigned CountW = 8;
+  localparam int unsigned TreeNodes = 2 * NumBanks - 1;
+
+  // The bank slice registers the grant, reads the RAM and registers the
+  // decoded word, which fixes the read latency at three cycles.
+  if (SpadRdLatency != 3) begin : g_latency_check
+    $error("vz_spad: bank slice pipeline gives a read latency of 3");
+  end
+
+  if ((1 << AddrW) != Cfg.SpadRows || AddrW > SpadRowW) begin : g_rows_check
+    $error("vz_spad: SpadRows must be a power of two of at most 2^SpadRowW");
+  end
+
+  // ===========================================================================
+  // Clear sweep
+  // ===========================================================================
+
+  logic             clear_done_q;
+  logic [AddrW-1:0] clear_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_done_q <= 1'b0;
+      clear_row_q  <= '0;
+    end else if (!clear_done_q) begin
+      clear_row_q <= clear_row_q + AddrW'(1);
+      if (clear_row_q == '1) begin
+        clear_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clear_done_o = clear_done_q;
+
+  // ===========================================================================
+  // Read arbitration
+  // ===========================================================================
+
+  logic [NumRdClients-1:0]               rd_valid;
+  logic [NumRdClients-1:0][NumBanks-1:0] rd_en;
+  logic [NumRdClients-1:0]               rd_gnt;
+  logic                                  scrub_rd_go;
+  logic                                  scrub_rd_force;
+  logic [       AddrW-1:0]               scrub_row;
+
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_valid[c] = rd_req_i[c].valid && clear_done_q;
+      rd_en[c]    = rd_req_i[c].en;
+    end
+  end
+
+  // a forced scrub slot takes every bank for one cycle
+  vz_spad_arb #(
+    .NumClients(NumRdClients)
+  ) u_rd_arb (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .block_i(scrub_rd_force),
+    .valid_i(rd_valid),
+    .en_i   (rd_en),
+    .gnt_o  (rd_gnt)
+  );
+
+  assign rd_gnt_o = rd_gnt;
+
+  // ===========================================================================
+  // Write arbitration
+  // ===========================================================================
+
+  logic [NumWrSrc-1:0]               wr_valid;
+  logic [NumWrSrc-1:0][NumBanks-1:0] wr_en;
+  logic [NumWrSrc-1:0]               wr_gnt;
+  logic                              scrub_wr_req;
+  logic [NumBanks-1:0]               scrub_wr_en;
+  logic [NumBanks-1:0][   WordW-1:0] scrub_wr_data;
+
+  // the scrub write-back competes as the last client
+  always_comb begin
+    for (int c = 0; c < NumWrClients; c++) begin
+      wr_valid[c] = wr_req_i[c].valid && clear_done_q;
+      wr_en[c]    = wr_req_i[c].en;
+    end
+    wr_valid[ScrubWr] = scrub_wr_req;
+    wr_en[ScrubWr]    = scrub_wr_en;
+  end
+
+  vz_spad_arb #(
+    .NumClients(NumWrSrc)
+  ) u_wr_arb (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .block_i(!clear_done_q),
+    .valid_i(wr_valid),
+    .en_i   (wr_en),
+    .gnt_o  (wr_gnt)
+  );
+
+  assign wr_gnt_o = wr_gnt[NumWrClients-1:0];
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+
+  logic [NumBanks-1:0][       WordW-1:0] bank_data;
+  logic [NumBanks-1:0][NumRdClients-1:0] bank_poison;
+  logic [NumBanks-1:0]                   bank_single;
+  logic [NumBanks-1:0]                   bank_double;
+  logic [NumBanks-1:0]                   bank_wr_hit;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    logic [NumRdClients-1:0]            rd_en_bank;
+    logic [NumRdClients-1:0][AddrW-1:0] rd_row_bank;
+    logic [NumWrClients-1:0]            wr_en_bank;
+    logic [NumWrClients-1:0][AddrW-1:0] wr_row_bank;
+    logic [NumWrClients-1:0][WordW-1:0] wr_data_bank;
+    logic                               ram_wr_en;
+    logic [       AddrW-1:0]            ram_wr_addr;
+    logic [       CodeW-1:0]            ram_wr_data;
+    logic                               ram_rd_en;
+    logic [       AddrW-1:0]            ram_rd_addr;
+    logic [       CodeW-1:0]            ram_rd_data;
+
+    always_comb begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        rd_en_bank[c]  = rd_req_i[c].en[b];
+        rd_row_bank[c] = rd_req_i[c].row[b][AddrW-1:0];
+      end
+      for (int c = 0; c < NumWrClients; c++) begin
+        wr_en_bank[c]   = wr_req_i[c].en[b];
+        wr_row_bank[c]  = wr_req_i[c].row[b][AddrW-1:0];
+        wr_data_bank[c] = wr_req_i[c].data[b];
+      end
+    end
+
+    vz_spad_bank #(
+      .NumRdClients(NumRdClients),
+      .NumWrClients(NumWrClients),
+      .AddrW       (AddrW)
+    ) u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_gnt_i     (rd_gnt),
+      .rd_en_i      (rd_en_bank),
+      .rd_row_i     (rd_row_bank),
+      .scrub_rd_i   (scrub_rd_go),
+      .scrub_row_i  (scrub_row),
+      .wr_gnt_i     (wr_gnt[NumWrClients-1:0]),
+      .wr_en_i      (wr_en_bank),
+      .wr_row_i     (wr_row_bank),
+      .wr_data_i    (wr_data_bank),
+      .scrub_wr_i   (wr_gnt[ScrubWr] && scrub_wr_en[b]),
+      .scrub_data_i (scrub_wr_data[b]),
+      .clear_i      (!clear_done_q),
+      .clear_row_i  (clear_row_q),
+      .ram_wr_en_o  (ram_wr_en),
+      .ram_wr_addr_o(ram_wr_addr),
+      .ram_wr_data_o(ram_wr_data),
+      .ram_rd_en_o  (ram_rd_en),
+      .ram_rd_addr_o(ram_rd_addr),
+      .ram_rd_data_i(ram_rd_data),
+      .rd_data_o    (bank_data[b]),
+      .rd_poison_o  (bank_poison[b]),
+      .rd_single_o  (bank_single[b]),
+      .rd_double_o  (bank_double[b]),
+      .wr_hit_o     (bank_wr_hit[b])
+    );
+
+    vz_ram_1r1w #(
+      .Depth(Cfg.SpadRows),
+      .Width(CodeW)
+    ) u_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (ram_wr_en),
+      .wr_addr_i(ram_wr_addr),
+      .wr_data_i(ram_wr_data),
+      .rd_en_i  (ram_rd_en),
+      .rd_addr_i(ram_rd_addr),
+      .rd_data_o(ram_rd_data)
+    );
+  end
+
+  // ===========================================================================
+  // Read responses
+  // ===========================================================================
+
+  logic [SpadRdLatency-1:0][NumRdClients-1:0] rd_gnt_pipe_q;
+  logic [SpadRdLatency-1:0]                   scrub_rd_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_gnt_pipe_q   <= '0;
+      scrub_rd_pipe_q <= '0;
+    end else begin
+      rd_gnt_pipe_q[0]   <= rd_gnt;
+      scrub_rd_pipe_q[0] <= scrub_rd_go;
+      for (int s = 1; s < SpadRdLatency; s++) begin
+        rd_gnt_pipe_q[s]   <= rd_gnt_pipe_q[s-1];
+        scrub_rd_pipe_q[s] <= scrub_rd_pipe_q[s-1];
+      end
+    end
+  end
+
+  // data is shared by all clients, poison is masked per owner
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      rd_rsp_o[c].valid = rd_gnt_pipe_q[SpadRdLatency-1][c];
+      rd_rsp_o[c].data  = bank_data;
+      for (int b = 0; b < NumBanks; b++) begin
+        rd_rsp_o[c].poison[b] = bank_poison[b][c];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scrubber
+  // ===========================================================================
+
+  vz_spad_scrub #(
+    .AddrW(AddrW)
+  ) u_scrub (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (regs_i.scrub_en),
+    .interval_i  (regs_i.scrub_interval),
+    .clear_done_i(clear_done_q),
+    .client_rd_i (rd_valid != '0),
+    .rd_go_o     (scrub_rd_go),
+    .rd_force_o  (scrub_rd_force),
+    .row_o       (scrub_row),
+    .rsp_valid_i (scrub_rd_pipe_q[SpadRdLatency-1]),
+    .rsp_single_i(bank_single),
+    .rsp_double_i(bank_double),
+    .rsp_data_i  (bank_data),
+    .wr_hit_i    (bank_wr_hit),
+    .wr_req_o    (scrub_wr_req),
+    .wr_en_o     (scrub_wr_en),
+    .wr_data_o   (scrub_wr_data),
+    .wr_gnt_i    (wr_gnt[ScrubWr]),
+    .err_event_o (err_event_o)
+  );
+
+  // ===========================================================================
+  // Corrected word count
+  // ===========================================================================
+
+  // Heap-ordered adder tree, seven levels deep. Every bank returns at most one
+  // word per cycle, so the count never exceeds 128 and cannot saturate.
+  logic [TreeNodes-1:0][CountW-1:0] count_tree;
+  logic [   CountW-1:0]             ecc_corr_q;
+
+  always_comb begin
+    for (int n = 0; n < NumBanks; n++) begin
+      count_tree[NumBanks-1+n] = CountW'(bank_single[n]);
+    end
+    for (int n = NumBanks - 2; n >= 0; n--) begin
+      count_tree[n] = count_tree[2*n+1] + count_tree[2*n+2];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corr_q <= '0;
+    end else begin
+      ecc_corr_q <= count_tree[0];
+    end
+  end
+
+  assign ecc_corr_o = ecc_corr_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned RdWaitBound = NumRdClients + 2;
+  localparam int unsigned WrWaitBound = NumWrClients + 2;
+
+  a_clear_done_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_done_o |=> clear_done_o);
+  a_scrub_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_rd_go |-> (rd_gnt == '0));
+  a_scrub_wr_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_wr_req |-> clear_done_q);
+
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_assert_rd
+    logic        [NumBanks-1:0] row_bad;
+    int unsigned                wait_q;
+
+    always_comb begin
+      for (int b = 0; b < NumBanks; b++) begin
+        row_bad[b] = rd_req_i[c].en[b] && (32'(rd_req_i[c].row[b]) >= Cfg.SpadRows);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= 0;
+      end else if (rd_req_i[c].valid && !rd_gnt_o[c] && clear_done_o) begin
+        wait_q <= wait_q + 1;
+      end else begin
+        wait_q <= 0;
+      end
+    end
+
+    a_gnt_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt_o[c] |-> rd_req_i[c].valid && clear_done_o);
+    a_gnt_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_gnt_o[c] |-> (row_bad == '0));
+    a_rsp_latency :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt_o[c] |-> ##SpadRdLatency rd_rsp_o[c].valid);
+    a_rsp_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_o[c].valid |-> $past(
+        rd_gnt_o[c], SpadRdLatency
+    ));
+    a_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < RdWaitBound);
+  end
+
+  for (genvar c = 0; c < NumWrClients; c++) begin : g_assert_wr
+    logic        [NumBanks-1:0] row_bad;
+    int unsigned                wait_q;
+
+    always_comb begin
+      for (int b = 0; b < NumBanks; b++) begin
+        row_bad[b] = wr_req_i[c].en[b] && (32'(wr_req_i[c].row[b]) >= Cfg.SpadRows);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= 0;
+      end else if (wr_req_i[c].valid && !wr_gnt_o[c] && clear_done_o) begin
+        wait_q <= wait_q + 1;
+      end else begin
+        wait_q <= 0;
+      end
+    end
+
+    a_gnt_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_gnt_o[c] |-> wr_req_i[c].valid && clear_done_o);
+    a_gnt_row :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_gnt_o[c] |-> (row_bad == '0));
+    a_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < WrWaitBound);
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
