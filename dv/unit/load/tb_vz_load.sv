@@ -1,0 +1,1200 @@
+// =============================================================================
+// tb_vz_load.sv : unit testbench of the load engine
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_vz_load;
+  import vz_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam vz_cfg_t         Cfg            = VzSimCfg;
+  localparam int unsigned     WatchdogCycles = 600000;
+  localparam int unsigned     AbortBound     = 64;
+  localparam int unsigned     NumPrimes      = 12;
+  localparam longint unsigned DescWindow     = 64'h0F00_0000_0000;
+
+  // moduli, index m uses Primes[m mod NumPrimes]
+  localparam longint unsigned Primes [NumPrimes] = '{
+    64'd4293918721, 64'd65537, 64'd998244353, 64'd469762049, 64'd167772161, 64'd754974721,
+    64'd2013265921, 64'd3221225473, 64'd7340033, 64'd786433, 64'd5767169, 64'd104857601
+  };
+
+  // ===========================================================================
+  // Clock, reset and device under test
+  // ===========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  step_cmd_t                    step_cmd;
+  logic                         step_valid;
+  logic                         step_ready;
+  unit_prog_t                   unit_prog;
+  prog_query_t                  prog_query;
+  logic         [LimbW-1:0]     prog_count;
+  mod_rd_req_t                  mod_req;
+  mod_rd_rsp_t                  mod_rsp;
+  logic         [NumJobs-1:0]   abort_mask;
+  logic         [NumJobs-1:0]   busy;
+  err_event_t                   err_event;
+  desc_req_t                    desc_req;
+  logic                         desc_req_ready;
+  desc_beat_t                   desc_beat;
+  spad_wr_req_t                 spad_req;
+  logic                         spad_gnt;
+  axi_ax_t      [AxiPorts-1:0]  ar;
+  logic         [AxiPorts-1:0]  ar_valid;
+  logic         [AxiPorts-1:0]  ar_ready;
+  axi_r_t       [AxiPorts-1:0]  r;
+  logic         [AxiPorts-1:0]  r_valid;
+  logic         [AxiPorts-1:0]  r_ready;
+
+  initial clk = 1'b0;
+  always #1.389 clk = ~clk;
+
+  vz_load #(
+    .Cfg (Cfg)
+  ) dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .step_cmd_i       (step_cmd),
+    .step_valid_i     (step_valid),
+    .step_ready_o     (step_ready),
+    .unit_prog_o      (unit_prog),
+    .prog_query_o     (prog_query),
+    .prog_count_i     (prog_count),
+    .mod_rd_req_o     (mod_req),
+    .mod_rd_rsp_i     (mod_rsp),
+    .abort_mask_i     (abort_mask),
+    .busy_o           (busy),
+    .err_event_o      (err_event),
+    .desc_req_i       (desc_req),
+    .desc_req_ready_o (desc_req_ready),
+    .desc_beat_o      (desc_beat),
+    .spad_wr_req_o    (spad_req),
+    .spad_wr_gnt_i    (spad_gnt),
+    .ar_o             (ar),
+    .ar_valid_o       (ar_valid),
+    .ar_ready_i       (ar_ready),
+    .r_i              (r),
+    .r_valid_i        (r_valid),
+    .r_ready_o        (r_ready)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  int unsigned     passed;
+  int unsigned     failed;
+  longint unsigned cycle;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL @%0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == WatchdogCycles) begin
+      $display("watchdog expired after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // Reference arithmetic
+  // ===========================================================================
+
+  function automatic longint unsigned mod_q(input int unsigned m);
+    return Primes[m % NumPrimes];
+  endfunction
+
+  function automatic int unsigned bit_len(input longint unsigned x);
+    int unsigned n;
+    n = 0;
+    while (x != 0) begin
+      n++;
+      x = x >> 1;
+    end
+    return n;
+  endfunction
+
+  // quad step, written from the modifier definitions
+  function automatic longint unsigned quad_next(input longint unsigned index,
+                                                input longint unsigned incr,
+                                                input longint unsigned mod_len,
+                                                input int unsigned mode,
+                                                input int unsigned rc_bits);
+    longint unsigned s;
+    int unsigned     carry;
+    int unsigned     sum;
+    case (mode)
+      1: begin
+        s = index + incr;
+        if (s >= mod_len) s = s - mod_len;
+        return s;
+      end
+      2: begin
+        s     = index;
+        carry = 0;
+        for (int b = int'(rc_bits) - 1; b >= 0; b--) begin
+          sum   = int'(index[b]) + int'(incr[b]) + carry;
+          s[b]  = sum[0];
+          carry = sum >> 1;
+        end
+        return s;
+      end
+      default: return (index + incr) & 64'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  // scratchpad placement of a region-relative word address
+  function automatic int unsigned spad_key(input int unsigned page, input int unsigned rel);
+    bit          p_odd;
+    bit          p_even;
+    int unsigned bank;
+    int unsigned row;
+    p_odd  = 1'b0;
+    p_even = 1'b0;
+    for (int i = 7; i < 22; i++) begin
+      if (i[0]) p_odd ^= rel[i];
+      else      p_even ^= rel[i];
+    end
+    bank = ((rel[6] ^ p_odd) << 6) | ((rel[5] ^ p_even) << 5) | (rel & 31);
+    row  = page * 32 + (rel >> 7);
+    return row * 128 + bank;
+  endfunction
+
+  // ===========================================================================
+  // Test cases
+  // ===========================================================================
+
+  class LoadCase;
+    string           name;
+    int unsigned     job;
+    int unsigned     attempt;
+    int unsigned     step;
+    int unsigned     log_n;
+    int unsigned     n;
+    int unsigned     nb;
+    int unsigned     limbs;
+    int unsigned     page;
+    int unsigned     slots;
+    int unsigned     first_mod;
+    bit              granule;
+    int unsigned     mem_mode;
+    int unsigned     mem_rc;
+    longint unsigned mem_base;
+    longint unsigned mem_index;
+    longint unsigned mem_incr;
+    longint unsigned mem_mod_len;
+    int unsigned     reg_mode;
+    int unsigned     reg_rc;
+    longint unsigned reg_base;
+    longint unsigned reg_index;
+    longint unsigned reg_incr;
+    longint unsigned reg_mod_len;
+    longint unsigned ext_base;
+    longint unsigned ext_len_kib;
+    bit              has_producer;
+    int unsigned     producer;
+    bit              max_words;
+
+    // plan
+    longint unsigned burst_mem [$];
+    int unsigned     burst_reg [$];
+    longint unsigned trl_mem   [$];
+    logic [31:0]     data      [$];
+
+    // progress
+    int unsigned     starts;
+    int unsigned     reported;
+    bit              active;
+
+    function new(input string name, input int unsigned job, input int unsigned log_n,
+                 input int unsigned limbs, input int unsigned page, input int unsigned slots);
+      this.name         = name;
+      this.job          = job;
+      this.attempt      = 0;
+      this.step         = 0;
+      this.log_n        = log_n;
+      this.n            = 1 << log_n;
+      this.nb           = this.n / 256;
+      this.limbs        = limbs;
+      this.page         = page;
+      this.slots        = slots;
+      this.first_mod    = job % 48;
+      this.granule      = 1'b0;
+      this.mem_mode     = 0;
+      this.mem_rc       = 0;
+      this.mem_base     = 64'(job + 1) << 28;
+      this.mem_index    = 0;
+      this.mem_incr     = this.n / 256 + 2;
+      this.mem_mod_len  = 1;
+      this.reg_mode     = 0;
+      this.reg_rc       = 0;
+      this.reg_base     = 0;
+      this.reg_index    = 0;
+      this.reg_incr     = this.n / 256;
+      this.reg_mod_len  = 1;
+      this.ext_base     = this.mem_base;
+      this.ext_len_kib  = 64'd1 << 18;
+      this.has_producer = 1'b0;
+      this.producer     = 0;
+      this.max_words    = 1'b0;
+    endfunction
+  endclass
+
+  LoadCase cases [$];
+
+  logic [AxiDataW-1:0] mem      [longint unsigned];
+  logic [1:0]          mem_resp [longint unsigned];
+
+  task automatic mem_write(input longint unsigned addr, input logic [31:0] w);
+    longint unsigned beat;
+    beat = addr >> 6;
+    if (!mem.exists(beat)) mem[beat] = '0;
+    mem[beat][32*((addr>>2)&15)+:32] = w;
+  endtask
+
+  function automatic logic [31:0] mem_read(input longint unsigned addr);
+    longint unsigned beat;
+    beat = addr >> 6;
+    if (!mem.exists(beat)) return '0;
+    return mem[beat][32*((addr>>2)&15)+:32];
+  endfunction
+
+  // Address plan from the quads, limb data below q and the trailers.
+  task automatic build_case(LoadCase c);
+    longint unsigned mi;
+    longint unsigned ri;
+    longint unsigned q;
+    longint unsigned sum;
+    longint unsigned a;
+    logic [31:0]     w;
+    int unsigned     b;
+    mi = c.mem_index;
+    ri = c.reg_index;
+    c.burst_mem.delete();
+    c.burst_reg.delete();
+    c.trl_mem.delete();
+    c.data.delete();
+    for (int unsigned l = 0; l < c.limbs; l++) begin
+      if (!c.granule) begin
+        a = c.mem_base + mi * 1024;
+        for (b = 0; b < c.nb; b++) begin
+          c.burst_mem.push_back(a + 1024 * b);
+          c.burst_reg.push_back(int'((c.reg_base + ri) * 256 + 256 * b));
+        end
+        c.trl_mem.push_back(a + 4 * c.n);
+        mi = quad_next(mi, c.mem_incr, c.mem_mod_len, c.mem_mode, c.mem_rc);
+        ri = quad_next(ri, c.reg_incr, c.reg_mod_len, c.reg_mode, c.reg_rc);
+      end else begin
+        for (b = 0; b < c.nb; b++) begin
+          c.burst_mem.push_back(c.mem_base + mi * 1024);
+          c.burst_reg.push_back(int'((c.reg_base + ri) * 256));
+          mi = quad_next(mi, c.mem_incr, c.mem_mod_len, c.mem_mode, c.mem_rc);
+          ri = quad_next(ri, c.reg_incr, c.reg_mod_len, c.reg_mode, c.reg_rc);
+        end
+        c.trl_mem.push_back(c.mem_base + mi * 1024);
+        mi = quad_next(mi, c.mem_incr, c.mem_mod_len, c.mem_mode, c.mem_rc);
+      end
+    end
+    for (int unsigned l = 0; l < c.limbs; l++) begin
+      q   = mod_q(c.first_mod + l);
+      sum = 0;
+      for (int unsigned j = 0; j < c.n; j++) begin
+        w = c.max_words ? 32'(q - 1) : 32'(64'($urandom) % q);
+        c.data.push_back(w);
+        mem_write(c.burst_mem[l*c.nb + j/256] + 4 * (j % 256), w);
+        sum = (sum + ((64'(j) + 1) * 64'(w)) % q) % q;
+      end
+      mem_write(c.trl_mem[l], 32'(sum));
+      mem_write(c.trl_mem[l] + 4, {19'h0, 5'(c.log_n), 2'h0, 6'(c.first_mod + l)});
+      for (int unsigned k = 2; k < 16; k++) begin
+        mem_write(c.trl_mem[l] + 4 * k, '0);
+      end
+    end
+  endtask
+
+  function automatic step_cmd_t case_cmd(LoadCase c);
+    step_cmd_t cmd;
+    xfer_rec_t rec;
+    rec                     = '0;
+    rec.common.opcode       = OpLoad;
+    rec.common.producer     = 4'(c.producer);
+    rec.common.has_producer = c.has_producer;
+    rec.common.limb_count   = 7'(c.limbs);
+    rec.common.first_mod    = 6'(c.first_mod);
+    rec.granule_burst       = c.granule;
+    rec.mem_mode            = 2'(c.mem_mode);
+    rec.reg_mode            = 2'(c.reg_mode);
+    rec.mem_rc_bits         = 5'(c.mem_rc);
+    rec.reg_rc_bits         = 5'(c.reg_rc);
+    rec.mem_base_lo         = c.mem_base[31:0];
+    rec.mem_base_hi         = c.mem_base[47:32];
+    rec.mem_index           = 32'(c.mem_index);
+    rec.mem_incr            = 32'(c.mem_incr);
+    rec.mem_mod_len         = 32'(c.mem_mod_len);
+    rec.reg_base            = 32'(c.reg_base);
+    rec.reg_index           = 32'(c.reg_index);
+    rec.reg_incr            = 32'(c.reg_incr);
+    rec.reg_mod_len         = 32'(c.reg_mod_len);
+    rec.extent_base_lo      = c.ext_base[31:0];
+    rec.extent_base_hi      = c.ext_base[47:32];
+    rec.extent_len_kib      = 32'(c.ext_len_kib);
+    cmd                     = '0;
+    cmd.job                 = 5'(c.job);
+    cmd.attempt             = 4'(c.attempt);
+    cmd.step                = 4'(c.step);
+    cmd.queue               = 4'(c.job % 16);
+    cmd.log_n               = 5'(c.log_n);
+    cmd.region_base         = 10'(c.page);
+    cmd.region_slots        = 8'(c.slots);
+    cmd.rec                 = rec_words_t'(rec);
+    return cmd;
+  endfunction
+
+  // Inputs change at the falling edge, and a ready sampled there is the one
+  // the design sees at the next rising edge.
+  task automatic send_case(LoadCase c);
+    bit ready;
+    c.starts   = 0;
+    c.reported = 0;
+    c.active   = 1'b1;
+    cases.push_back(c);
+    @(negedge clk);
+    step_cmd   = case_cmd(c);
+    step_valid = 1'b1;
+    do begin
+      ready = step_ready;
+      @(negedge clk);
+    end while (!ready);
+    step_valid = 1'b0;
+  endtask
+
+  task automatic send_desc(input int unsigned slot, input longint unsigned addr);
+    bit ready;
+    @(negedge clk);
+    desc_req.valid = 1'b1;
+    desc_req.slot  = 2'(slot);
+    desc_req.addr  = 48'(addr);
+    do begin
+      ready = desc_req_ready;
+      @(negedge clk);
+    end while (!ready);
+    desc_req.valid = 1'b0;
+  endtask
+
+  function automatic int find_case(input int unsigned job, input int unsigned attempt,
+                                   input int unsigned step);
+    for (int i = 0; i < cases.size(); i++) begin
+      if (cases[i].active && cases[i].job == job && cases[i].attempt == attempt &&
+          cases[i].step == step) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int case_of_job(input int unsigned job);
+    for (int i = 0; i < cases.size(); i++) begin
+      if (cases[i].active && cases[i].job == job) return i;
+    end
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Modulus table and producer counts
+  // ===========================================================================
+
+  bit          mod_ded [NumModuli];
+  logic [6:0]  prog_tbl [NumJobs][16];
+
+  always @(posedge clk) begin
+    int unsigned     m;
+    longint unsigned q;
+    int unsigned     k;
+    logic [127:0]    num;
+    m = int'(mod_req.index);
+    q = mod_q(m);
+    k = bit_len(q);
+    num = 128'(1) << (2 * k);
+    mod_rsp             <= '0;
+    mod_rsp.valid       <= mod_req.valid;
+    mod_rsp.ded         <= mod_req.valid && mod_ded[m];
+    mod_rsp.entry.q     <= 32'(q);
+    mod_rsp.entry.mu    <= 33'(num / 128'(q));
+    mod_rsp.entry.k     <= 6'(k);
+    mod_rsp.entry.valid <= 1'b1;
+  end
+
+  assign prog_count = prog_tbl[prog_query.job][prog_query.step];
+
+  // ===========================================================================
+  // AXI memory
+  // ===========================================================================
+
+  typedef struct {
+    logic [AxiIdW-1:0] id;
+    longint unsigned   addr;
+    int unsigned       len;
+    int unsigned       next;
+    longint unsigned   ready_at;
+  } rd_burst_t;
+
+  int unsigned     ar_ready_pct;
+  int unsigned     r_valid_pct;
+  int unsigned     gnt_pct;
+  int unsigned     lat_min;
+  int unsigned     lat_max;
+  bit              r_in_order;
+  rd_burst_t       outst [AxiPorts][$];
+  int              cur [AxiPorts];
+  bit              ar_seen [AxiPorts];
+  longint unsigned abort_at [NumJobs];
+  longint unsigned ar_count [NumJobs];
+  longint unsigned ar_log_addr [$];
+  int unsigned     ar_log_job [$];
+  longint unsigned ar_log_cycle [$];
+
+  function automatic int job_of(input longint unsigned addr);
+    if (addr >= DescWindow) return -1;
+    return int'(addr >> 28) - 1;
+  endfunction
+
+  // every AR must be a planned burst of its job inside the extent
+  task automatic check_ar(input int unsigned p);
+    longint unsigned addr;
+    int              j;
+    int              ci;
+    bit              planned;
+    LoadCase         c;
+    addr = ar[p].addr;
+    j    = job_of(addr);
+    check(ar[p].size == 3'd6 && ar[p].burst == 2'b01, "AR size and burst type");
+    for (int i = 0; i < outst[p].size(); i++) begin
+      if (outst[p][i].id == ar[p].id) begin
+        check(1'b0, $sformatf("AR ID %0d reused on port %0d while outstanding", ar[p].id, p));
+      end
+    end
+    if (j < 0) begin
+      check(ar[p].len == 8'd15, "descriptor AR is one 16-beat burst");
+      return;
+    end
+    ar_count[j]++;
+    ar_log_addr.push_back(addr);
+    ar_log_job.push_back(j);
+    ar_log_cycle.push_back(cycle);
+    ci = case_of_job(j);
+    if (ci < 0) begin
+      check(1'b0, $sformatf("AR 0x%0h of job %0d with no step", addr, j));
+      return;
+    end
+    planned = 1'b0;
+    c       = cases[ci];
+    if (ar[p].len == 8'd15) begin
+      for (int i = 0; i < c.burst_mem.size(); i++) if (c.burst_mem[i] == addr) planned = 1'b1;
+    end else begin
+      for (int i = 0; i < c.trl_mem.size(); i++) if (c.trl_mem[i] == addr) planned = 1'b1;
+    end
+    check(planned, $sformatf("%s: AR 0x%0h len %0d is a planned burst", cases[ci].name, addr,
+                             ar[p].len));
+    check(addr >= cases[ci].ext_base &&
+          addr + 64 * (longint'(ar[p].len) + 1) <= cases[ci].ext_base + cases[ci].ext_len_kib * 1024,
+          $sformatf("%s: AR 0x%0h inside the extent", cases[ci].name, addr));
+  endtask
+
+  always @(posedge clk) begin
+    longint unsigned beat;
+    int              pick;
+    int              ready_idx [$];
+    for (int p = 0; p < AxiPorts; p++) begin
+      if (!rst_n) begin
+        outst[p].delete();
+        cur[p]      = -1;
+        ar_seen[p]  = 1'b0;
+        ar_ready[p] <= 1'b0;
+        r_valid[p]  <= 1'b0;
+        r[p]        <= '0;
+      end else begin
+        // a new AR presentation of an aborted job breaks the bound
+        if (ar_valid[p] && !ar_seen[p]) begin
+          int j;
+          j = job_of(ar[p].addr);
+          if (j >= 0 && abort_mask[j] && (cycle - abort_at[j] > AbortBound)) begin
+            check(1'b0, $sformatf("AR of aborted job %0d presented %0d cycles after the abort", j,
+                                  cycle - abort_at[j]));
+          end
+        end
+        ar_seen[p] = ar_valid[p] && !ar_ready[p];
+
+        if (r_valid[p] && r_ready[p]) begin
+          outst[p][cur[p]].next++;
+          if (outst[p][cur[p]].next > outst[p][cur[p]].len) begin
+            outst[p].delete(cur[p]);
+          end
+          cur[p] = -1;
+        end
+
+        if (ar_valid[p] && ar_ready[p]) begin
+          rd_burst_t nb;
+          check_ar(p);
+          nb.id       = ar[p].id;
+          nb.addr     = ar[p].addr;
+          nb.len      = int'(ar[p].len);
+          nb.next     = 0;
+          nb.ready_at = cycle + $urandom_range(lat_max, lat_min);
+          outst[p].push_back(nb);
+        end
+        ar_ready[p] <= ($urandom_range(99, 0) < ar_ready_pct);
+
+        if (cur[p] < 0) begin
+          ready_idx.delete();
+          for (int i = 0; i < outst[p].size(); i++) begin
+            if (outst[p][i].ready_at <= cycle) ready_idx.push_back(i);
+          end
+          if (ready_idx.size() != 0 && $urandom_range(99, 0) < r_valid_pct) begin
+            pick   = r_in_order ? ready_idx[0] : ready_idx[$urandom_range(ready_idx.size() - 1, 0)];
+            cur[p] = pick;
+            beat   = (outst[p][pick].addr >> 6) + outst[p][pick].next;
+            r_valid[p] <= 1'b1;
+            r[p].id    <= outst[p][pick].id;
+            r[p].data  <= mem.exists(beat) ? mem[beat] : '0;
+            r[p].resp  <= mem_resp.exists(beat) ? mem_resp[beat] : AxiRespOkay;
+            r[p].last  <= (outst[p][pick].next == outst[p][pick].len);
+          end else begin
+            r_valid[p] <= 1'b0;
+            r[p]       <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scratchpad write port
+  // ===========================================================================
+
+  localparam int unsigned DiscardBound = 40;
+
+  logic [31:0] spad [int unsigned];
+  logic        gnt_roll;
+
+  assign spad_gnt = spad_req.valid && gnt_roll;
+
+  // read data of an aborted job stops reaching its region once the beats
+  // already buffered at the abort have drained
+  function automatic int aborted_owner(input int unsigned page);
+    for (int i = 0; i < cases.size(); i++) begin
+      if (cases[i].active && page >= cases[i].page &&
+          page < cases[i].page + (cases[i].slots * cases[i].n + 4095) / 4096 &&
+          abort_mask[cases[i].job] && cycle > abort_at[cases[i].job] + DiscardBound) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    int owner;
+    gnt_roll <= ($urandom_range(99, 0) < gnt_pct);
+    if (rst_n && spad_gnt) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (spad_req.en[b]) begin
+          spad[int'(spad_req.row[b]) * 128 + b] = spad_req.data[b];
+          owner = aborted_owner(int'(spad_req.row[b]) / 32);
+          if (owner >= 0) begin
+            check(1'b0, $sformatf("%s: write into the region after the abort",
+                                  cases[owner].name));
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned limb_mismatches(LoadCase c, input int unsigned l);
+    int unsigned bad;
+    int unsigned rel;
+    int unsigned key;
+    bad = 0;
+    for (int unsigned j = 0; j < c.n; j++) begin
+      rel = c.burst_reg[l*c.nb + j/256] + (j % 256);
+      key = spad_key(c.page, rel);
+      if (!spad.exists(key) || spad[key] !== c.data[l*c.n + j]) bad++;
+    end
+    return bad;
+  endfunction
+
+  // ===========================================================================
+  // Progress, errors and descriptor beats
+  // ===========================================================================
+
+  err_event_t  err_log [$];
+  desc_beat_t  desc_log [$];
+  bit          auto_abort;
+  int unsigned stray_reports;
+
+  always @(posedge clk) begin
+    int ci;
+    if (rst_n) begin
+      if (unit_prog.start.valid) begin
+        ci = find_case(unit_prog.start.job, unit_prog.start.attempt, unit_prog.start.step);
+        if (ci < 0) stray_reports++;
+        else cases[ci].starts++;
+      end
+      if (unit_prog.limb.valid) begin
+        ci = find_case(unit_prog.limb.job, unit_prog.limb.attempt, unit_prog.limb.step);
+        if (ci < 0 || (abort_mask[unit_prog.limb.job] &&
+                       cycle > abort_at[unit_prog.limb.job] + 4)) begin
+          stray_reports++;
+        end else begin
+          check(cases[ci].starts == 1, $sformatf("%s: start before limbs", cases[ci].name));
+          check(limb_mismatches(cases[ci], cases[ci].reported) == 0,
+                $sformatf("%s: limb %0d fully written when reported", cases[ci].name,
+                          cases[ci].reported));
+          cases[ci].reported++;
+        end
+      end
+      if (err_event.valid) begin
+        err_log.push_back(err_event);
+        if (auto_abort && !abort_mask[err_event.job]) begin
+          abort_mask[err_event.job] <= 1'b1;
+          abort_at[err_event.job]   <= cycle + 1;
+        end
+      end
+      if (desc_beat.valid) begin
+        desc_log.push_back(desc_beat);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Test helpers
+  // ===========================================================================
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_done(LoadCase c, input int unsigned timeout);
+    int unsigned t;
+    t = 0;
+    while (c.reported < c.limbs && t < timeout) begin
+      @(posedge clk);
+      t++;
+    end
+    check(c.reported == c.limbs, $sformatf("%s: %0d of %0d limbs reported", c.name, c.reported,
+                                           c.limbs));
+    check(c.starts == 1, $sformatf("%s: one start report", c.name));
+    t = 0;
+    while (busy[c.job] && t < 200) begin
+      @(posedge clk);
+      t++;
+    end
+    check(!busy[c.job], $sformatf("%s: busy released", c.name));
+    for (int unsigned l = 0; l < c.limbs; l++) begin
+      check(limb_mismatches(c, l) == 0, $sformatf("%s: limb %0d in the scratchpad", c.name, l));
+    end
+    foreach (err_log[i]) begin
+      check(!(err_log[i].job == 5'(c.job) && err_log[i].attempt == 4'(c.attempt)),
+            $sformatf("%s: unexpected error cause %0d", c.name, err_log[i].cause));
+    end
+    c.active = 1'b0;
+  endtask
+
+  task automatic abort_job(input int unsigned job);
+    @(negedge clk);
+    abort_mask[job] = 1'b1;
+    abort_at[job]   = cycle;
+  endtask
+
+  // integrity stand-in: wait until the engine dropped the job, then release it
+  task automatic drain_job(LoadCase c, input int unsigned timeout);
+    int unsigned t;
+    t = 0;
+    while ((busy[c.job] || !abort_mask[c.job]) && t < timeout) begin
+      @(posedge clk);
+      t++;
+    end
+    check(abort_mask[c.job] && !busy[c.job], $sformatf("%s: busy released after abort", c.name));
+    wait_cycles(20);
+    @(negedge clk);
+    abort_mask[c.job] = 1'b0;
+    c.active = 1'b0;
+  endtask
+
+  task automatic expect_error(LoadCase c, input cause_e cause, input int limb,
+                              input int unsigned timeout);
+    int unsigned t;
+    int          hits;
+    int          idx;
+    t   = 0;
+    idx = -1;
+    while (idx < 0 && t < timeout) begin
+      @(posedge clk);
+      t++;
+      foreach (err_log[i]) begin
+        if (idx < 0 && err_log[i].job == 5'(c.job) && err_log[i].attempt == 4'(c.attempt)) begin
+          idx = i;
+        end
+      end
+    end
+    check(idx >= 0, $sformatf("%s: error event seen", c.name));
+    if (idx >= 0) begin
+      check(err_log[idx].cause == cause,
+            $sformatf("%s: cause %0d, expected %0d", c.name, err_log[idx].cause, cause));
+      check(err_log[idx].has_job && err_log[idx].step == 4'(c.step) &&
+            err_log[idx].queue == 4'(c.job % 16), $sformatf("%s: event tags", c.name));
+      if (limb >= 0) begin
+        check(err_log[idx].limb == 7'(limb),
+              $sformatf("%s: limb %0d, expected %0d", c.name, err_log[idx].limb, limb));
+      end
+    end
+    drain_job(c, 20000);
+    hits = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].job == 5'(c.job) && err_log[i].attempt == 4'(c.attempt)) hits++;
+    end
+    check(hits == 1, $sformatf("%s: %0d events for the attempt", c.name, hits));
+    if (limb >= 0) begin
+      check(c.reported <= limb, $sformatf("%s: no report from the failing limb on", c.name));
+    end
+  endtask
+
+  task automatic traffic(input int unsigned ar_pct, input int unsigned r_pct,
+                         input int unsigned g_pct, input int unsigned lmin,
+                         input int unsigned lmax);
+    ar_ready_pct = ar_pct;
+    r_valid_pct  = r_pct;
+    gnt_pct      = g_pct;
+    lat_min      = lmin;
+    lat_max      = lmax;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic t_linear;
+    LoadCase c;
+    c = new("linear g0", 1, 12, 3, 0, 4);
+    c.first_mod = 1;
+    build_case(c);
+    send_case(c);
+    wait_done(c, 20000);
+  endtask
+
+  task automatic t_packed;
+    LoadCase c;
+    c = new("packed g1", 2, 13, 2, 4, 2);
+    c.granule  = 1'b1;
+    c.mem_incr = 1;
+    c.reg_incr = 1;
+    build_case(c);
+    send_case(c);
+    wait_done(c, 20000);
+  endtask
+
+  task automatic t_gather_modulo;
+    LoadCase c;
+    c = new("modulo gather g0", 3, 12, 3, 8, 4);
+    c.mem_mode    = 1;
+    c.mem_index   = 36;
+    c.mem_incr    = 18;
+    c.mem_mod_len = 54;
+    c.reg_index   = 16;
+    c.reg_incr    = 16;
+    build_case(c);
+    send_case(c);
+    wait_done(c, 20000);
+  endtask
+
+  task automatic t_reverse_region;
+    LoadCase c;
+    c = new("reverse carry region g1", 4, 12, 2, 12, 2);
+    c.granule  = 1'b1;
+    c.mem_incr = 1;
+    c.reg_mode = 2;
+    c.reg_rc   = 5;
+    c.reg_incr = 16;
+    build_case(c);
+    send_case(c);
+    wait_done(c, 20000);
+  endtask
+
+  task automatic t_reverse_memory;
+    LoadCase c;
+    c = new("reverse carry memory g1", 5, 12, 1, 14, 1);
+    c.granule     = 1'b1;
+    c.mem_mode    = 2;
+    c.mem_rc      = 5;
+    c.mem_index   = 3;
+    c.mem_incr    = 16;
+    c.reg_mode    = 1;
+    c.reg_index   = 3;
+    c.reg_incr    = 1;
+    c.reg_mod_len = 16;
+    build_case(c);
+    send_case(c);
+    wait_done(c, 20000);
+  endtask
+
+  task automatic t_big_limb;
+    LoadCase c;
+    c = new("2^16 limb of q-1 words", 21, 16, 1, 32, 1);
+    c.first_mod = 0;
+    c.max_words = 1'b1;
+    build_case(c);
+    send_case(c);
+    wait_done(c, 40000);
+  endtask
+
+  task automatic t_concurrent;
+    LoadCase     c [4];
+    int unsigned seen;
+    logic [511:0] want;
+    c[0] = new("concurrent a", 6, 12, 5, 16, 5);
+    c[1] = new("concurrent b", 7, 13, 3, 21, 3);
+    c[2] = new("concurrent c", 8, 12, 4, 27, 4);
+    c[3] = new("concurrent d", 9, 12, 6, 31, 6);
+    c[1].granule  = 1'b1;
+    c[1].mem_incr = 1;
+    c[1].reg_incr = 1;
+    c[3].reg_mode = 2;
+    c[3].reg_rc   = 7;
+    c[3].reg_incr = 64;
+    c[3].slots    = 8;
+    for (int i = 0; i < 4; i++) build_case(c[i]);
+    for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned k = 0; k < 16; k++) begin
+        mem[(DescWindow + 1024 * s) / 64 + k] = {16{$urandom}};
+      end
+    end
+    desc_log.delete();
+    for (int i = 0; i < 4; i++) send_case(c[i]);
+    for (int unsigned s = 0; s < 3; s++) begin
+      send_desc(s, DescWindow + 1024 * s);
+      wait_cycles(7);
+    end
+    for (int i = 0; i < 4; i++) wait_done(c[i], 40000);
+    seen = 0;
+    for (int unsigned s = 0; s < 3; s++) begin
+      int unsigned k;
+      k = 0;
+      foreach (desc_log[i]) begin
+        if (desc_log[i].slot == 2'(s)) begin
+          want = mem[(DescWindow + 1024 * s) / 64 + k];
+          check(desc_log[i].beat == 4'(k) && desc_log[i].data == want && !desc_log[i].err,
+                $sformatf("descriptor slot %0d beat %0d in order", s, k));
+          k++;
+        end
+      end
+      check(k == 16, $sformatf("descriptor slot %0d has 16 beats", s));
+      seen += k;
+    end
+    check(seen == desc_log.size(), "no stray descriptor beats");
+  endtask
+
+  task automatic t_descriptor_error;
+    int unsigned k;
+    for (int unsigned b = 0; b < 16; b++) mem[(DescWindow + 8192) / 64 + b] = {16{$urandom}};
+    mem_resp[(DescWindow + 8192) / 64 + 9] = AxiRespDecErr;
+    desc_log.delete();
+    send_desc(3, DescWindow + 8192);
+    wait_cycles(400);
+    k = 0;
+    foreach (desc_log[i]) begin
+      check(desc_log[i].slot == 2'd3 && desc_log[i].beat == 4'(k) &&
+            desc_log[i].err == (k == 9), $sformatf("descriptor beat %0d error flag", k));
+      k++;
+    end
+    check(k == 16, "descriptor with error response has 16 beats");
+  endtask
+
+  task automatic t_checksum;
+    LoadCase c;
+    c = new("checksum error", 10, 12, 3, 48, 3);
+    build_case(c);
+    mem_write(c.burst_mem[1*c.nb + 2] + 4 * 100,
+              32'((64'(mem_read(c.burst_mem[1*c.nb + 2] + 4 * 100)) + 1) % mod_q(c.first_mod + 1)));
+    send_case(c);
+    expect_error(c, CauseLoadChecksum, 1, 20000);
+  endtask
+
+  task automatic t_range;
+    LoadCase c;
+    c = new("range error", 11, 12, 2, 48, 2);
+    c.first_mod = 9;
+    build_case(c);
+    mem_write(c.burst_mem[5] + 4 * 7, 32'(mod_q(9) + 3));
+    send_case(c);
+    expect_error(c, CauseLoadRange, 0, 20000);
+  endtask
+
+  task automatic t_trailer;
+    LoadCase c;
+    c = new("trailer mismatch", 12, 12, 3, 48, 3);
+    build_case(c);
+    mem_write(c.trl_mem[2] + 4, {19'h0, 5'(c.log_n), 2'h0, 6'(c.first_mod + 3)});
+    send_case(c);
+    expect_error(c, CauseTrailer, 2, 20000);
+  endtask
+
+  task automatic t_extent;
+    LoadCase c;
+    c = new("extent violation", 13, 12, 3, 48, 3);
+    build_case(c);
+    c.ext_len_kib = c.mem_incr + 7;
+    send_case(c);
+    expect_error(c, CauseLoadExtent, 1, 20000);
+  endtask
+
+  task automatic t_region;
+    LoadCase c;
+    int      hits;
+    c = new("region violation", 14, 12, 3, 48, 2);
+    build_case(c);
+    send_case(c);
+    expect_error(c, CauseRegion, 2, 20000);
+    hits = 0;
+    foreach (ar_log_addr[i]) begin
+      if (ar_log_job[i] == 14 && ar_log_addr[i] >= c.burst_mem[2*c.nb]) hits++;
+    end
+    check(hits == 0, "no AR for the limb outside the region");
+  endtask
+
+  task automatic t_slverr;
+    LoadCase c;
+    c = new("slverr", 15, 12, 2, 48, 2);
+    build_case(c);
+    mem_resp[(c.burst_mem[1*c.nb + 3] >> 6) + 5] = AxiRespSlvErr;
+    send_case(c);
+    expect_error(c, CauseReadSlvErr, 1, 20000);
+    check(err_log[err_log.size()-1].detail == 64'(c.burst_mem[1*c.nb + 3] + 5 * 64),
+          "slverr detail is the beat address");
+  endtask
+
+  // every read of one job fails while another job keeps loading
+  task automatic t_decerr_storm;
+    LoadCase a;
+    LoadCase b;
+    a = new("decerr storm", 16, 12, 3, 48, 3);
+    b = new("beside the storm", 17, 12, 4, 52, 4);
+    build_case(a);
+    build_case(b);
+    for (int i = 0; i < a.burst_mem.size(); i++) begin
+      for (int k = 0; k < 16; k++) mem_resp[(a.burst_mem[i] >> 6) + k] = AxiRespDecErr;
+    end
+    for (int i = 0; i < a.trl_mem.size(); i++) mem_resp[a.trl_mem[i] >> 6] = AxiRespDecErr;
+    send_case(b);
+    send_case(a);
+    expect_error(a, CauseReadDecErr, -1, 20000);
+    wait_done(b, 20000);
+  endtask
+
+  task automatic t_producer;
+    LoadCase c;
+    int      early;
+    c = new("producer limb sync", 18, 12, 3, 56, 3);
+    c.step         = 1;
+    c.has_producer = 1'b1;
+    c.producer     = 0;
+    prog_tbl[18][0] = 0;
+    build_case(c);
+    ar_count[18] = 0;
+    send_case(c);
+    wait_cycles(300);
+    check(ar_count[18] == 0, "no AR before the producer finished limb 0");
+    prog_tbl[18][0] = 1;
+    while (c.reported < 1) @(posedge clk);
+    wait_cycles(300);
+    early = 0;
+    foreach (ar_log_addr[i]) begin
+      if (ar_log_job[i] == 18 && ar_log_addr[i] >= c.burst_mem[c.nb]) early++;
+    end
+    check(early == 0 && c.reported == 1, "limb 1 waits for the producer's limb 1");
+    prog_tbl[18][0] = 3;
+    wait_done(c, 20000);
+  endtask
+
+  // abort in mid-traffic with ARREADY held low, then the retry completes
+  task automatic t_abort;
+    LoadCase     a;
+    LoadCase     b;
+    LoadCase     retry;
+    int unsigned at_abort;
+    a = new("aborted", 19, 13, 6, 32, 6);
+    b = new("beside the abort", 20, 12, 4, 56, 4);
+    build_case(a);
+    build_case(b);
+    traffic(50, 80, 70, 100, 200);
+    send_case(a);
+    send_case(b);
+    while (a.reported < 2) @(posedge clk);
+    traffic(0, 80, 70, 100, 200);
+    wait_cycles(30);
+    at_abort = a.reported;
+    abort_job(19);
+    wait_cycles(100);
+    traffic(60, 80, 70, 100, 200);
+    drain_job(a, 20000);
+    check(a.reported <= at_abort + 1, "no limb reported long after the abort");
+    wait_done(b, 40000);
+    traffic(70, 85, 75, 10, 120);
+    retry = new("retry", 19, 13, 6, 32, 6);
+    retry.attempt = 1;
+    build_case(retry);
+    send_case(retry);
+    wait_done(retry, 40000);
+  endtask
+
+  task automatic t_mod_ded;
+    LoadCase c;
+    c = new("modulus double error", 22, 12, 3, 48, 3);
+    c.first_mod = 40;
+    build_case(c);
+    mod_ded[41] = 1'b1;
+    send_case(c);
+    expect_error(c, CauseModDed, 1, 20000);
+    mod_ded[41] = 1'b0;
+  endtask
+
+  // reset with reads outstanding, then a load from the first cycle after it
+  task automatic t_reset;
+    LoadCase a;
+    LoadCase b;
+    a = new("cut by reset", 23, 12, 4, 48, 4);
+    build_case(a);
+    send_case(a);
+    wait_cycles(150);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    check(ar_valid == '0 && r_ready == '0 && !step_ready && !desc_req_ready,
+          "ports closed in reset");
+    a.active = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    b = new("after reset", 24, 12, 2, 52, 2);
+    build_case(b);
+    send_case(b);
+    wait_done(b, 20000);
+  endtask
+
+  // Two 2^13 loads at a fixed 200-cycle latency, bursts returned in issue
+  // order, no backpressure. The read ports should stay at least 90% busy
+  // between the first and the last R beat, or the trackers, limb windows or
+  // skid drain are too small.
+  longint unsigned beats_seen;
+  longint unsigned first_beat;
+  longint unsigned last_beat;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < AxiPorts; p++) begin
+      if (rst_n && r_valid[p] && r_ready[p]) begin
+        if (beats_seen == 0) first_beat = cycle;
+        beats_seen++;
+        last_beat = cycle;
+      end
+    end
+  end
+
+  task automatic t_throughput;
+    LoadCase a;
+    LoadCase b;
+    real     busy_pct;
+    a = new("throughput a", 25, 13, 8, 0, 8);
+    b = new("throughput b", 26, 13, 8, 16, 8);
+    a.granule  = 1'b1;
+    a.mem_incr = 1;
+    a.reg_incr = 1;
+    build_case(a);
+    build_case(b);
+    traffic(100, 100, 100, 200, 200);
+    r_in_order = 1'b1;
+    wait_cycles(300);
+    beats_seen = 0;
+    send_case(a);
+    send_case(b);
+    wait_done(a, 40000);
+    wait_done(b, 40000);
+    busy_pct = 100.0 * real'(beats_seen) / (real'(AxiPorts) * real'(last_beat - first_beat + 1));
+    $display("measured: read ports busy %0.1f%% over %0d beats", busy_pct, beats_seen);
+    check(busy_pct >= 90.0, "read ports at least 90% busy at 200-cycle latency");
+    traffic(70, 85, 75, 10, 120);
+    r_in_order = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'h10ad_5eed;
+    void'($urandom(seed));
+    passed        = 0;
+    failed        = 0;
+    cycle         = 0;
+    stray_reports = 0;
+    beats_seen    = 0;
+    auto_abort    = 1'b1;
+    r_in_order    = 1'b0;
+    // a falling edge before the first clock edge resets every flop
+    rst_n         = 1'b1;
+    #0.5 rst_n    = 1'b0;
+    step_valid    = 1'b0;
+    step_cmd      = '0;
+    desc_req      = '0;
+    abort_mask    = '0;
+    for (int m = 0; m < NumModuli; m++) mod_ded[m] = 1'b0;
+    for (int j = 0; j < NumJobs; j++) begin
+      abort_at[j] = 0;
+      ar_count[j] = 0;
+      for (int s = 0; s < 16; s++) prog_tbl[j][s] = '0;
+    end
+    traffic(70, 85, 75, 10, 120);
+    wait_cycles(5);
+    rst_n = 1'b1;
+
+    t_linear();
+    t_packed();
+    t_gather_modulo();
+    t_reverse_region();
+    t_reverse_memory();
+    t_big_limb();
+    t_concurrent();
+    t_descriptor_error();
+    t_checksum();
+    t_range();
+    t_trailer();
+    t_extent();
+    t_region();
+    t_slverr();
+    t_decerr_storm();
+    t_producer();
+    t_mod_ded();
+    t_abort();
+    t_reset();
+    t_throughput();
+
+    check(stray_reports == 0, $sformatf("%0d reports of unknown or aborted steps", stray_reports));
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "test failed");
+    end
+    $finish;
+  end
+
+endmodule

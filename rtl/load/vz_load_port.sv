@@ -1,0 +1,417 @@
+// =============================================================================
+// vz_load_port.sv : one AXI read manager with trackers and skid buffer
+// =============================================================================
+
+module vz_load_port
+  import vz_pkg::*;
+  import vz_load_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  logic                   run_i,
+
+  // bursts
+  input  logic                   burst_valid_i,
+  output logic                   burst_ready_o,
+  input  load_trk_t              burst_trk_i,
+  input  logic [BeatAddrW-1:0]   burst_addr_i,
+  input  logic                   burst_single_i,
+
+  // job state
+  input  logic [NumJobs-1:0]     abort_i,
+
+  // AXI read channels
+  output axi_ax_t                ar_o,
+  output logic                   ar_valid_o,
+  input  logic                   ar_ready_i,
+  input  axi_r_t                 r_i,
+  input  logic                   r_valid_i,
+  output logic                   r_ready_o,
+
+  // tracker releases
+  output logic                   skip_free_o,
+  output logic [StreamW-1:0]     skip_stream_o,
+  output logic                   last_free_o,
+  output logic [StreamW-1:0]     last_stream_o,
+
+  // accepted beats
+  output load_sum_in_t           sum_o,
+  output load_trl_t              trl_o,
+  output load_err_t              err_o,
+
+  // skid buffer heads
+  output logic       [1:0]       head_valid_o,
+  output load_beat_t [1:0]       head_o,
+  input  logic       [1:0]       pop_i
+);
+
+  typedef struct packed {
+    axi_ax_t            ar;
+    logic               desc;
+    logic [JobW-1:0]    job;
+    logic [StreamW-1:0] stream;
+  } ar_entry_t;
+
+  // ===========================================================================
+  // Tracker allocation
+  // ===========================================================================
+
+  logic [NumTrk-1:0] trk_valid_q;
+  logic [NumTrk-1:0] trk_set;
+  logic [NumTrk-1:0] trk_clr;
+  logic              trk_any_free;
+  logic [TrkW-1:0]   trk_free_idx;
+  logic              alloc;
+  logic              arq_in_ready;
+  ar_entry_t         arq_in;
+
+  always_comb begin
+    trk_any_free = 1'b0;
+    trk_free_idx = '0;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      if (!trk_any_free && !trk_valid_q[i]) begin
+        trk_any_free = 1'b1;
+        trk_free_idx = TrkW'(i);
+      end
+    end
+  end
+
+  assign burst_ready_o = trk_any_free && arq_in_ready;
+  assign alloc         = burst_valid_i && burst_ready_o;
+
+  always_comb begin
+    arq_in          = '0;
+    arq_in.ar.id    = trk_free_idx;
+    arq_in.ar.addr  = {burst_addr_i, 6'b0};
+    arq_in.ar.len   = burst_single_i ? 8'd0 : 8'(BurstBeats - 1);
+    arq_in.ar.size  = AxiSize64;
+    arq_in.ar.burst = AxiIncr;
+    arq_in.desc     = (burst_trk_i.kind == KindDesc);
+    arq_in.job      = burst_trk_i.job;
+    arq_in.stream   = burst_trk_i.stream;
+  end
+
+  // ===========================================================================
+  // AR queue and output register
+  // ===========================================================================
+
+  // A queued AR of an aborted job is dropped before it is presented. Once
+  // presented it stays until accepted, as AXI requires.
+  logic      arq_valid;
+  ar_entry_t arq_head;
+  logic      arq_pop;
+  logic      head_skip;
+  logic      head_load;
+  axi_ax_t   ar_q;
+  logic      ar_valid_q;
+
+  vz_fifo #(
+    .Depth  (2),
+    .data_t (ar_entry_t)
+  ) u_ar_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (alloc),
+    .in_ready_o  (arq_in_ready),
+    .in_data_i   (arq_in),
+    .out_valid_o (arq_valid),
+    .out_ready_i (arq_pop),
+    .out_data_o  (arq_head),
+    // the queue is used through its handshakes only
+    /* verilator lint_off PINCONNECTEMPTY */
+    .count_o     ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign head_skip = arq_valid && !arq_head.desc && abort_i[arq_head.job];
+  assign head_load = arq_valid && !head_skip && (!ar_valid_q || ar_ready_i);
+  assign arq_pop   = head_skip || head_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q       <= '0;
+      ar_valid_q <= 1'b0;
+    end else if (head_load) begin
+      ar_q       <= arq_head.ar;
+      ar_valid_q <= 1'b1;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign ar_o          = ar_q;
+  assign ar_valid_o    = ar_valid_q;
+  assign skip_free_o   = head_skip;
+  assign skip_stream_o = arq_head.stream;
+
+  // ===========================================================================
+  // Tracker table
+  // ===========================================================================
+
+  logic                            r_accept;
+  logic [NumTrk-1:0][BeatIdxW-1:0] beat_cnt_q;
+  logic [$bits(load_trk_t)-1:0]    trk_rd_data;
+  logic [BeatAddrW-1:0]            addr_rd_data;
+
+  vz_ram_1r1w #(
+    .Depth (NumTrk),
+    .Width ($bits(load_trk_t))
+  ) u_trk_ram (
+    .clk_i     (clk_i),
+    .wr_en_i   (alloc),
+    .wr_addr_i (trk_free_idx),
+    .wr_data_i (burst_trk_i),
+    .rd_en_i   (r_accept),
+    .rd_addr_i (r_i.id),
+    .rd_data_o (trk_rd_data)
+  );
+
+  vz_ram_1r1w #(
+    .Depth (NumTrk),
+    .Width (BeatAddrW)
+  ) u_addr_ram (
+    .clk_i     (clk_i),
+    .wr_en_i   (alloc),
+    .wr_addr_i (trk_free_idx),
+    .wr_data_i (burst_addr_i),
+    .rd_en_i   (r_accept),
+    .rd_addr_i (r_i.id),
+    .rd_data_o (addr_rd_data)
+  );
+
+  // ===========================================================================
+  // R acceptance
+  // ===========================================================================
+
+  logic [SkidCntW-1:0] skid_cnt [2];
+  logic [SkidCntW:0]   skid_total;
+  logic                s1_valid_q;
+  axi_r_t              s1_r_q;
+  logic [BeatIdxW-1:0] s1_beat_q;
+
+  // the beat in the acceptance register counts as held by the skid buffer
+  assign skid_total = {1'b0, skid_cnt[0]} + {1'b0, skid_cnt[1]};
+  assign r_ready_o  = run_i && ((32'(skid_total) + 32'(s1_valid_q)) < SkidDepth);
+  assign r_accept   = r_valid_i && r_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_cnt_q <= '0;
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= r_accept;
+      if (r_accept) begin
+        beat_cnt_q[r_i.id] <= r_i.last ? '0 : beat_cnt_q[r_i.id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_accept) begin
+      s1_r_q    <= r_i;
+      s1_beat_q <= beat_cnt_q[r_i.id];
+    end
+  end
+
+  // ===========================================================================
+  // Beat dispatch
+  // ===========================================================================
+
+  load_trk_t           trk;
+  logic                is_desc;
+  logic                discard;
+  logic                resp_err;
+  logic                push;
+  logic [RelAddrW-1:0] rel;
+  // the low bank bits equal the word index inside the beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BankW-1:0]    bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  load_beat_t          beat;
+
+  assign trk      = load_trk_t'(trk_rd_data);
+  assign is_desc  = (trk.kind == KindDesc);
+  assign discard  = !is_desc && abort_i[trk.job];
+  assign resp_err = s1_r_q.resp[1];
+  assign push     = s1_valid_q && (is_desc || ((trk.kind == KindData) && !discard));
+
+  assign rel  = {trk.blk, s1_beat_q, 4'h0};
+  assign bank = vz_skew_bank(rel);
+
+  always_comb begin
+    beat       = '0;
+    beat.desc  = is_desc;
+    beat.group = bank[BankW-1:BankW-GroupW];
+    beat.row   = vz_spad_row(trk.page, rel);
+    beat.entry = {trk.stream[CtxW-1:0], trk.limb[WinW-1:0]};
+    beat.slot  = trk.slot;
+    beat.beat  = s1_beat_q;
+    beat.err   = resp_err;
+    beat.data  = s1_r_q.data;
+  end
+
+  always_comb begin
+    sum_o       = '0;
+    sum_o.valid = s1_valid_q && (trk.kind == KindData) && !discard;
+    sum_o.entry = {trk.stream[CtxW-1:0], trk.limb[WinW-1:0]};
+    sum_o.pos   = {trk.burst, s1_beat_q};
+    sum_o.data  = s1_r_q.data;
+  end
+
+  always_comb begin
+    trl_o           = '0;
+    trl_o.valid     = s1_valid_q && (trk.kind == KindTrailer) && !discard;
+    trl_o.entry     = {trk.stream[CtxW-1:0], trk.limb[WinW-1:0]};
+    trl_o.checksum  = s1_r_q.data[WordW-1:0];
+    trl_o.mod_index = s1_r_q.data[WordW+:ModIdxW];
+    trl_o.log_n     = s1_r_q.data[WordW+8+:LogNW];
+  end
+
+  always_comb begin
+    err_o         = '0;
+    err_o.valid   = s1_valid_q && resp_err && !is_desc && !discard;
+    err_o.stream  = trk.stream;
+    err_o.attempt = trk.attempt;
+    err_o.cause   = (s1_r_q.resp == AxiRespDecErr) ? CauseReadDecErr : CauseReadSlvErr;
+    err_o.limb    = trk.limb;
+    err_o.detail  = 64'({addr_rd_data + BeatAddrW'(s1_beat_q), 6'b0});
+  end
+
+  assign last_free_o   = s1_valid_q && s1_r_q.last;
+  assign last_stream_o = trk.stream;
+
+  // ===========================================================================
+  // Tracker state
+  // ===========================================================================
+
+  always_comb begin
+    trk_set = '0;
+    trk_clr = '0;
+    if (alloc) begin
+      trk_set[trk_free_idx] = 1'b1;
+    end
+    if (head_skip) begin
+      trk_clr[arq_head.ar.id] = 1'b1;
+    end
+    if (last_free_o) begin
+      trk_clr[s1_r_q.id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_valid_q <= '0;
+    end else begin
+      trk_valid_q <= (trk_valid_q & ~trk_clr) | trk_set;
+    end
+  end
+
+  // ===========================================================================
+  // Skid buffer
+  // ===========================================================================
+
+  // Two FIFOs take alternate beats, so the two oldest beats sit at their
+  // outputs and both can leave in one cycle.
+  logic             push_sel_q;
+  logic             pop_sel_q;
+  logic [1:0]       fifo_in_ready;
+  logic [1:0]       fifo_out_valid;
+  logic [1:0]       fifo_pop;
+  load_beat_t [1:0] fifo_out;
+
+  for (genvar f = 0; f < 2; f++) begin : gen_skid
+    vz_fifo #(
+      .Depth  (SkidHalf),
+      .data_t (load_beat_t)
+    ) u_skid_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .in_valid_i  (push && (push_sel_q == 1'(f))),
+      .in_ready_o  (fifo_in_ready[f]),
+      .in_data_i   (beat),
+      .out_valid_o (fifo_out_valid[f]),
+      .out_ready_i (fifo_pop[f]),
+      .out_data_o  (fifo_out[f]),
+      .count_o     (skid_cnt[f])
+    );
+  end
+
+  assign head_o[0]       = fifo_out[pop_sel_q];
+  assign head_o[1]       = fifo_out[!pop_sel_q];
+  assign head_valid_o[0] = fifo_out_valid[pop_sel_q];
+  assign head_valid_o[1] = fifo_out_valid[!pop_sel_q] && fifo_out_valid[pop_sel_q];
+
+  always_comb begin
+    fifo_pop             = '0;
+    fifo_pop[pop_sel_q]  = (pop_i != 2'd0);
+    fifo_pop[!pop_sel_q] = (pop_i == 2'd2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_sel_q <= 1'b0;
+      pop_sel_q  <= 1'b0;
+    end else begin
+      if (push) begin
+        push_sel_q <= !push_sel_q;
+      end
+      if (pop_i == 2'd1) begin
+        pop_sel_q <= !pop_sel_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({burst_valid_i, ar_ready_i, r_valid_i, pop_i}));
+
+  a_ar_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o));
+
+  a_burst_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_valid_i |-> burst_ready_o);
+
+  a_trk_no_double_alloc: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc |-> !trk_valid_q[trk_free_idx]);
+
+  a_r_id_live: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_accept |-> trk_valid_q[r_i.id]);
+
+  a_r_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_valid_i |-> !$isunknown({r_i.id, r_i.last, r_i.resp}));
+
+  a_beat_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s1_valid_q |-> (s1_r_q.last == ((trk.kind == KindTrailer) ? (s1_beat_q == '0)
+                                                             : (s1_beat_q == '1))));
+
+  a_skid_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> fifo_in_ready[push_sel_q]);
+
+  a_skid_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(skid_total) <= SkidDepth);
+
+  a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((pop_i == 2'd0) || head_valid_o[0]) && ((pop_i != 2'd2) || head_valid_o[1]) &&
+    (pop_i != 2'd3));
+
+  a_rready_only_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    run_i && !r_ready_o |-> (32'(skid_total) + 32'(s1_valid_q)) >= SkidDepth);
+
+  a_no_ar_in_reset: assert property (@(posedge clk_i)
+    !rst_ni |-> !ar_valid_o && !r_ready_o);
+
+  /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
+`endif
+
+endmodule
