@@ -600,7 +600,9 @@ N/256+1 times per limb and the region quad N/256 times. A host that packs
 limbs with their trailers uses a stride of 4N + 1024 bytes.
 
 Every generated address is checked at run time before its burst is issued.
-A LOAD burst must lie inside the extent (cause LOAD_EXTENT), a STORE burst
+A LOAD burst of L bytes at address A (L = 64 for a trailer) must lie inside
+the extent, EXTENT_BASE <= A and A + L <= EXTENT_BASE + 1024*EXTENT_LEN
+(cause LOAD_EXTENT), a STORE burst
 inside the job's write window (cause WINDOW), and the region words of every
 granule inside the job's region of REGION_SLOTS*N words (cause REGION). A
 failing check is an uncorrected error of the job (section `Errors`_) and the
@@ -635,11 +637,16 @@ a 64-byte trailer beat, listed below. Words 2 to 15 are zero.
      - log N of the limb
 
 A W beat that would carry a scratchpad word read with a double error is
-sent with WSTRB zero, and the job takes the error SPAD_DED. The load engine
-checks that every word of the limb is below q (cause
+sent with WSTRB zero, and the job takes the error SPAD_DED. In the
+checksum, ``x[j]`` counts the limb's words in memory order, so data burst b
+of the limb holds j = 256b to 256b+255 whatever its region address.
+
+The load engine checks that every word of the limb is below q (cause
 LOAD_RANGE), that the checksum matches (cause LOAD_CHECKSUM) and that
-MOD_INDEX and LOG_N match the step and the job (cause TRAILER). The store
-engine writes the trailer of every limb it stores.
+MOD_INDEX and LOG_N match the step and the job (cause TRAILER). When several
+checks of one limb fail, LOAD_RANGE is reported before TRAILER, and TRAILER
+before LOAD_CHECKSUM. The store engine writes the trailer of every limb it
+stores.
 
 Validation
 ----------
@@ -1176,7 +1183,12 @@ Each unit drives one ``err_event_t`` port and reports only the first error of
 each job attempt; errors without a job clear ``has_job``. Events whose
 attempt is not the entry's current attempt are dropped by the integrity unit.
 A unit whose modulus lookup returns ``ded`` raises MOD_DED for the job of
-that limb. EXOKAY on B or R is taken as SLVERR. The DETAIL of an NTT event
+that limb. The DETAIL of a load event holds the beat's byte address for
+READ_SLVERR and READ_DECERR, the burst address for LOAD_EXTENT, the region
+word address for REGION, the computed checksum in bits 63:32 and the trailer
+value in bits 31:0 for LOAD_CHECKSUM, the expected log N and index in the
+upper word and the trailer's in the lower word for TRAILER, q for LOAD_RANGE
+and the modulus index for MOD_DED. EXOKAY on B or R is taken as SLVERR. The DETAIL of an NTT event
 holds the check source in bits 63:56 and the pass and beat in bits 15:0; for
 NTT_SUM it holds the reduced sum in bits 63:32 and N times coefficient 0 in
 bits 31:0, and for SEED_DED the seed-table address.
