@@ -76,7 +76,7 @@ read beats is full, which lasts only as long as another client holds the
 scratchpad write banks.
 
 APB is 32 bits wide with a 16-bit byte address. PSTRB is ignored (every write
-is a full word). The block answers every access with zero wait states
+is a full word), and an address with PADDR[1:0] not zero is unmapped. The block answers every access with zero wait states
 (PREADY high in the access phase) once out of reset. An access to an
 unmapped address, a write to a read-only register or a refused write
 (section `Register map`_) completes with PSLVERR high and has no effect;
@@ -250,7 +250,8 @@ The global registers are listed below.
      - writes the word at SEED_ADDR, then SEED_ADDR increments
 
 The counters saturate at 2^32-1. A counter and its clear in the same cycle
-give zero.
+give zero. Where hardware sets a W1C bit in the cycle that software clears
+it, the set wins.
 
 Queue registers
 ---------------
@@ -356,7 +357,8 @@ with SECDED check bits.
 
 Software writes MOD_Q, MOD_MU_LO, MOD_MU_HI, then MOD_CFG with VALID set, and
 changes no entry that a job in flight uses. An uncorrected error in the seed
-table of modulus m clears its VALID bit until software writes MOD_CFG again.
+table of modulus m clears its VALID bit until software writes MOD_CFG again;
+if both happen in one cycle the clear wins.
 
 Descriptor rings and jobs
 =========================
@@ -652,7 +654,11 @@ Validation
 ----------
 
 A fetched descriptor with a good checksum is validated against the rules
-below, in order. The first failing rule ends validation, and the job retires
+below, in order. Only the header and the step records below STEP_COUNT are
+validated. Rule 9 applies only to a step with HAS_PRODUCER set. The modulo
+length, index and increment checks of rule 12 apply only to a quad in modulo
+mode, and the RC_BITS check only in reverse-carry mode. The extent words of a
+STORE record are ignored. The first failing rule ends validation, and the job retires
 with status INVALID and that rule number, without being admitted.
 
 .. list-table:: Validation rules
@@ -700,9 +706,11 @@ with status INVALID and that rule number, without being admitted.
 A descriptor checksum mismatch or an error response on its fetch is taken as
 transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
 after which the queue stops (Q_STATUS.STOPPED, stop cause DESC_CHECKSUM or
-DESC_READ), a fault record without a job is pushed, and the descriptor is
-neither admitted nor retired. Other queues go on. Writing CLEAR_STOP fetches
-it again.
+DESC_READ), a fault record without a job is pushed with the descriptor ring
+index as DETAIL, and the descriptor is neither admitted nor retired. A fetch
+with both a read error and a checksum mismatch counts as DESC_READ. Other
+queues go on. Writing CLEAR_STOP fetches it again with a fresh refetch
+budget, and likewise rewrites a failed completion record.
 
 Admission and regions
 ---------------------
@@ -721,7 +729,9 @@ STARVE_LIMIT cycles no other job is admitted until it fits. A job with
 WAIT_PREV is admitted only after every earlier job of its queue retired; if
 QUEUE_FAILED of its queue is set at that point it retires with status
 DEPENDENCY without running. QUEUE_FAILED[q] is set by every retirement of
-queue q with a status other than OK and is cleared only by software.
+queue q with a status other than OK and is cleared only by software. A
+WAIT_PREV job samples it in the first cycle in which it is validated and has
+no unretired predecessor.
 
 Steps and progress
 ------------------
@@ -778,7 +788,7 @@ zero.
    * - 2
      - 7:4
      - ATTEMPTS
-     - attempts run, 0 for INVALID and DEPENDENCY
+     - attempts run (saturating at 15), 0 for INVALID and DEPENDENCY
    * - 2
      - 15:8
      - CAUSE
