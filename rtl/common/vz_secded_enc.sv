@@ -49,8 +49,8 @@ module vz_secded_enc
 
   function automatic logic [CheckW-1:0] column(input logic [BitIdxW-1:0] j);
     logic [CheckW-1:0] col;
-    for (int c = 0; c < CheckW; c++) begin
-      col[c] = CheckMask[c][j];
+    for (int bit_idx = 0; bit_idx < CheckW; bit_idx++) begin
+      col[bit_idx] = CheckMask[bit_idx][j];
     end
     return col;
   endfunction
