@@ -139,7 +139,7 @@ The global registers are listed below.
      - RO
      - 0x0
      - [0] CLEAR_DONE, [1] IDLE (job table empty), [13:8] jobs in the
-       table, [20:16] QUARANTINED (entries held after a drain timeout)
+       table, [21:16] QUARANTINED (entries held after a drain timeout)
    * - 0x00C
      - RETRY_LIMIT
      - RW

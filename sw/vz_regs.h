@@ -36,7 +36,7 @@
 #define VZ_STATUS_CLEAR_DONE    (1u << 0)
 #define VZ_STATUS_IDLE          (1u << 1)
 #define VZ_STATUS_JOBS(v)       (((v) >> 8) & 0x3Fu)
-#define VZ_STATUS_QUARANTINED(v) (((v) >> 16) & 0x1Fu)
+#define VZ_STATUS_QUARANTINED(v) (((v) >> 16) & 0x3Fu)
 #define VZ_IRQ_CPL(q)           (1u << (q))
 #define VZ_IRQ_FAULT            (1u << 16)
 #define VZ_IRQ_QSTOP            (1u << 17)

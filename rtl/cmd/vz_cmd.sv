@@ -92,6 +92,7 @@ module vz_cmd
   logic        [NumJobs-1:0][RingPtrW-1:0]  ent_ring;
   logic        [NumQueues-1:0][JobCntW-1:0] queue_jobs;
   logic        [JobCntW-1:0]                jobs_used;
+  logic        [JobCntW-1:0]                jobs_quar;
   logic        [NumQueues-1:0]              cand_valid;
   logic        [NumQueues-1:0][JobW-1:0]    cand_job;
   logic        [NumQueues-1:0][PageCntW-1:0] cand_pages;
@@ -147,6 +148,7 @@ module vz_cmd
     .queue_failed_o    (queue_failed),
     .spad_clear_done_i (spad_clear_done_i),
     .jobs_used_i       (jobs_used),
+    .jobs_quar_i       (jobs_quar),
     .queue_jobs_i      (queue_jobs),
     .fetch_alloc_i     (fetch_alloc),
     .retire_i          (retire),
@@ -244,6 +246,7 @@ module vz_cmd
     .ent_ring_o     (ent_ring),
     .queue_jobs_o   (queue_jobs),
     .jobs_used_o    (jobs_used),
+    .jobs_quar_o    (jobs_quar),
     .queue_failed_i (queue_failed),
     .cand_valid_o   (cand_valid),
     .cand_job_o     (cand_job),

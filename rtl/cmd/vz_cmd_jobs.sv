@@ -22,6 +22,7 @@ module vz_cmd_jobs
   output logic          [NumJobs-1:0][RingPtrW-1:0]    ent_ring_o,
   output logic          [NumQueues-1:0][JobCntW-1:0]   queue_jobs_o,
   output logic          [JobCntW-1:0]                  jobs_used_o,
+  output logic          [JobCntW-1:0]                  jobs_quar_o,
 
   // admission and regions
   input  logic          [NumQueues-1:0]                queue_failed_i,
@@ -70,6 +71,8 @@ module vz_cmd_jobs
   logic       [NumJobs-1:0][RingPtrW-1:0]  ring_q;
   job_hdr_t   [NumJobs-1:0]                hdr_q;
   logic       [NumJobs-1:0][AttemptW-1:0]  attempt_q;
+  logic       [NumJobs-1:0][AttemptW-1:0]  tries_q;
+  logic       [NumJobs-1:0]                quar_q;
   logic       [NumJobs-1:0][PageW-1:0]     base_q;
   logic       [NumJobs-1:0]                start_pend_q;
   logic       [NumJobs-1:0]                refetch_pend_q;
@@ -227,6 +230,8 @@ module vz_cmd_jobs
       ring_q         <= '0;
       hdr_q          <= '0;
       attempt_q      <= '0;
+      tries_q        <= '0;
+      quar_q         <= '0;
       base_q         <= '0;
       start_pend_q   <= '0;
       refetch_pend_q <= '0;
@@ -234,12 +239,14 @@ module vz_cmd_jobs
       out_q          <= '0;
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
-        // taken by a new fetch
+        // taken by a new fetch; the attempt tag moves on from the previous
+        // owner's, so no late event or filter of that owner matches
         if (fetch_alloc_i.valid && (fetch_alloc_i.job == JobW'(j))) begin
           state_q[j]        <= JobFetch;
           queue_q[j]        <= fetch_alloc_i.queue;
           ring_q[j]         <= fetch_alloc_i.ring;
-          attempt_q[j]      <= '0;
+          attempt_q[j]      <= attempt_q[j] + 1'b1;
+          tries_q[j]        <= '0;
           start_pend_q[j]   <= 1'b0;
           refetch_pend_q[j] <= 1'b0;
           passed_q[j]       <= 1'b0;
@@ -305,6 +312,9 @@ module vz_cmd_jobs
           state_q[j]      <= JobRun;
           attempt_q[j]    <= attempt_q[j] + 1'b1;
           start_pend_q[j] <= 1'b1;
+          if (tries_q[j] != MaxAttempts) begin
+            tries_q[j] <= tries_q[j] + 1'b1;
+          end
         end
         if (job_fault_i.valid && (job_fault_i.job == JobW'(j))) begin
           state_q[j]      <= JobDone;
@@ -315,6 +325,7 @@ module vz_cmd_jobs
           out_q[j].step   <= job_fault_i.step;
           out_q[j].limb   <= job_fault_i.limb;
           out_q[j].detail <= job_fault_i.detail;
+          quar_q[j]       <= job_fault_i.quarantine;
         end
 
         // retirement and release
@@ -323,6 +334,7 @@ module vz_cmd_jobs
         end
         if (release_any && (release_job == JobW'(j))) begin
           state_q[j] <= JobFree;
+          quar_q[j]  <= 1'b0;
         end
       end
     end
@@ -417,8 +429,8 @@ module vz_cmd_jobs
       cpl_info_o[j].ring_index = ring_q[j];
       cpl_info_o[j].queue      = queue_q[j];
       cpl_info_o[j].attempts   = no_attempt ? '0 :
-                                 (attempt_q[j] == MaxAttempts) ? MaxAttempts :
-                                 attempt_q[j] + 1'b1;
+                                 (tries_q[j] == MaxAttempts) ? MaxAttempts :
+                                 tries_q[j] + 1'b1;
     end
   end
 
@@ -433,6 +445,7 @@ module vz_cmd_jobs
   assign ent_ring_o     = ring_q;
   assign queue_jobs_o   = qjobs_q;
   assign jobs_used_o    = used_q;
+  assign jobs_quar_o    = JobCntW'($countones(quar_q));
   assign hdr_o          = hdr_q;
   assign attempt_o      = attempt_q;
   assign region_base_o  = base_q;

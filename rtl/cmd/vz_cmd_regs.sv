@@ -38,6 +38,7 @@ module vz_cmd_regs
   // command processor status and pointer updates
   input  logic                                     spad_clear_done_i,
   input  logic        [JobCntW-1:0]                jobs_used_i,
+  input  logic        [JobCntW-1:0]                jobs_quar_i,
   input  logic        [NumQueues-1:0][JobCntW-1:0] queue_jobs_i,
   // only the queue of a fetch or a retirement moves the pointers here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -208,7 +209,8 @@ module vz_cmd_regs
         AddrStatus: begin
           rd_data[0]    = spad_clear_done_i;
           rd_data[1]    = (jobs_used_i == '0);
-          rd_data[13:8] = jobs_used_i;
+          rd_data[13:8]  = jobs_used_i;
+          rd_data[21:16] = jobs_quar_i;
           read_only     = 1'b1;
         end
         AddrRetryLimit: rd_data = ApbDataW'(retry_limit_q);

@@ -233,7 +233,8 @@ module vz_load_port
   assign trk      = load_trk_t'(trk_rd_data);
   assign is_desc  = (trk.kind == KindDesc);
   assign discard  = !is_desc && abort_i[trk.job];
-  assign resp_err = s1_r_q.resp[1];
+  // EXOKAY is never expected from a plain read, so it counts as SLVERR
+  assign resp_err = (s1_r_q.resp != AxiRespOkay);
   assign push     = s1_valid_q && (is_desc || ((trk.kind == KindData) && !discard));
 
   assign rel  = {trk.blk, s1_beat_q, 4'h0};

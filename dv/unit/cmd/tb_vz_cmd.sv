@@ -516,6 +516,8 @@ module tb_vz_cmd;
     bit          live;
     logic [31:0] tag;
     int          attempt;
+    int          tries;
+    bit          retry_pend;
     int          queue;
     int          ring;
     bit          aborted;
@@ -576,7 +578,7 @@ module tb_vz_cmd;
         int j;
         j = int'(job_start.job);
         starts++;
-        if (job_start.attempt == '0) begin
+        if (!tjob[j].retry_pend) begin
           bit busy_now;
           busy_now = 1'b0;
           for (int u = 0; u < NumExec; u++) busy_now |= unit_busy[u][j];
@@ -590,6 +592,8 @@ module tb_vz_cmd;
               ));
             wait_prev_starts++;
           end
+          check(int'(job_start.attempt) != tjob[j].attempt,
+                $sformatf("entry %0d new owner keeps the old attempt tag", j));
           tjob[j]         = '{default: '0};
           tjob[j].live    = 1'b1;
           tjob[j].tag     = job_start.job_tag;
@@ -598,19 +602,21 @@ module tb_vz_cmd;
         end else begin
           check(
             tjob[j].live && tjob[j].tag == job_start.job_tag &&
-                int'(job_start.attempt) == tjob[j].attempt + 1,
+                int'(job_start.attempt) == ((tjob[j].attempt + 1) % 16),
             $sformatf("retry start of entry %0d", j));
+          tjob[j].tries++;
         end
+        tjob[j].retry_pend = 1'b0;
         check(job_start.wdog_budget == regs.wdog_default, "watchdog budget defaulted");
         tjob[j].attempt    = int'(job_start.attempt);
         tjob[j].aborted    = 1'b0;
         tjob[j].closing    = 1'b0;
         tjob[j].close_fail = 1'b0;
         tjob[j].abort_at   = -1;
-        if (abort_plan.exists(tjob[j].tag) && abort_plan[tjob[j].tag] > tjob[j].attempt) begin
+        if (abort_plan.exists(tjob[j].tag) && abort_plan[tjob[j].tag] > tjob[j].tries) begin
           tjob[j].abort_at = cycle + 2 + int'($urandom_range(0, 10));
         end
-        if (abort_close.exists(tjob[j].tag) && abort_close[tjob[j].tag] > tjob[j].attempt) begin
+        if (abort_close.exists(tjob[j].tag) && abort_close[tjob[j].tag] > tjob[j].tries) begin
           tjob[j].close_fail = 1'b1;
         end
       end
@@ -681,7 +687,8 @@ module tb_vz_cmd;
         if (pending && !drain && !busy) begin
           if (tjob[j].settle > 0) begin
             tjob[j].settle--;
-          end else if (tjob[j].attempt < retry_limit_model) begin
+          end else if (tjob[j].tries < retry_limit_model) begin
+            tjob[j].retry_pend = 1'b1;
             job_retry.valid <= 1'b1;
             job_retry.job   <= JobW'(j);
             abort_mask[j]   <= 1'b0;
