@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw one-line RTL mutants into the mutant table
+# =============================================================================
+"""Draws RTL lines with shuf and appends one mutant per line to mutants.tsv.
+
+The table holds deliberate test bugs. Rows already in the table are kept;
+a later draw only adds rows for units named on the command line.
+"""
+
+import argparse
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
+
+# fixed operator list, tried in a rotating order per mutant
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<=\w|\)|\]) \+ (?=\w|\()", " - "),
+    (r"(?<=\w|\)|\]) - (?=\w|\()", " + "),
+    (r"(?<=\w|\)|\]) < (?=\w|\()", " <= "),
+    (r"(?<=\w|\)|\]) > (?=\w|\()", " >= "),
+    (r">=", ">"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=\w|\)|\]) & (?=\w|\(|~)", " | "),
+    (r"(?<=\w|\)|\]) \| (?=\w|\(|~)", " & "),
+    (r"(?<=\w|\)|\]) \^ (?=\w|\()", " | "),
+    (r"!(?=[\w(])", ""),
+    (r"~(?=[\w(])", ""),
+]
+
+CONTROL = re.compile(
+    r"state|valid|ready|count|cnt|ptr|busy|abort|gnt|grant|req\b|_en\b|last|done|"
+    r"full|empty|credit|pend|head|tail|stop|retry|fault|stall|issue|alloc|free|"
+    r"sel|arb|prio|wait|start|mask|lock|owner")
+SKIP = re.compile(
+    r"^\s*(//|assert|assume|cover|property|endproperty|\$|typedef|localparam|parameter|"
+    r"input|output|import|module|endmodule|function|endfunction|`)")
+
+
+def candidates(path):
+    """Lines of a file that carry an operator, outside comments and assertions."""
+    lines = path.read_text().splitlines()
+    found = []
+    in_asserts = False
+    for number, text in enumerate(lines, start=1):
+        if re.search(r"Assertions", text) and text.strip().startswith("//"):
+            in_asserts = True
+        if in_asserts or SKIP.search(text) or "assert property" in text:
+            continue
+        code = text.split("//")[0]
+        if any(re.search(pattern, code) for pattern, _ in OPERATORS):
+            found.append((number, code.rstrip()))
+    return found
+
+
+def shuffled(items, seed):
+    """Order items with shuf driven by a fixed byte stream."""
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items)))
+    order = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(i)] for i in order]
+
+
+def mutate(code, rotation):
+    """Apply the first operator that matches, starting at a rotation."""
+    for step in range(len(OPERATORS)):
+        pattern, replacement = OPERATORS[(rotation + step) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--dir", required=True, help="RTL folder of the unit")
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--glob", default="*.sv", help="files of the unit")
+    parser.add_argument("--seed", default="vierzon")
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    if any(row[1] == args.unit for row in rows):
+        raise SystemExit(f"unit {args.unit} already drawn")
+
+    pool = {"control": [], "data": []}
+    for path in sorted((ROOT / args.dir).glob(args.glob)):
+        for number, code in candidates(path):
+            kind = "control" if CONTROL.search(code) else "data"
+            pool[kind].append((path.relative_to(ROOT).as_posix(), number, code))
+
+    picks = []
+    halves = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    for kind, wanted in halves.items():
+        for item in shuffled(pool[kind], f"{args.seed}-{args.unit}-{kind}"):
+            if sum(1 for pick in picks if pick[0] == kind) == wanted:
+                break
+            picks.append((kind,) + item)
+
+    next_id = len(rows) + 1
+    for kind, path, number, code in picks:
+        new = mutate(code, next_id)
+        if new is None:
+            continue
+        rows.append([f"M{next_id:02d}", args.unit, kind, path, str(number),
+                     code.strip(), new.strip(), args.test])
+        next_id += 1
+
+    with TABLE.open("w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply one mutant to a copy of the tree and run its test
+# =============================================================================
+set -uo pipefail
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+id="$1"
+table="$root/dv/mutants/mutants.tsv"
+work="$root/build/mutants/$id"
+
+IFS=$'\t' read -r _ unit _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "${test:-}" ] || { echo "$id unknown"; exit 2; }
+
+# copy of the tracked and untracked source files
+rm -rf "$work" && mkdir -p "$work/src"
+(cd "$root" && git ls-files -co --exclude-standard | grep -v '^build/' | tar -cf - -T -) |
+  tar -xf - -C "$work/src"
+
+# one-line fault
+if ! python3 - "$work/src/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+code = lines[number - 1].split("//")[0].strip()
+if code != old:
+    sys.exit(1)
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+then
+  echo "$id $unit gone"
+  exit 0
+fi
+
+# run the named test on the copy; the testbench decides, not the clock
+timeout 900 make -C "$work/src" --no-print-directory "$test" BUILD="$work/build" > "$work/log" 2>&1
+status=$?
+if [ $status -eq 0 ]; then
+  verdict=survived
+elif [ $status -eq 124 ]; then
+  verdict=timeout
+elif grep -qE '[0-9]+ passed, [1-9][0-9]* failed|Assertion failed|watchdog|\$fatal|FAIL' "$work/log"; then
+  verdict=killed
+else
+  verdict=build-error
+fi
+echo "$id $unit $verdict"
