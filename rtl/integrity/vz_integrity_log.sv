@@ -1,0 +1,299 @@
+// =============================================================================
+// vz_integrity_log.sv : fault-record queue with per-source pending slots
+// =============================================================================
+
+module vz_integrity_log
+  import vz_pkg::*;
+#(
+  parameter int unsigned Depth     = 32,
+  parameter int unsigned OverflowW = 16,
+
+  localparam int unsigned CountW = $clog2(Depth + 1)
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // record of a job retired FAULT
+  input logic       job_valid_i,
+  input fault_rec_t job_rec_i,
+
+  // errors without a job
+  input err_event_t [NumErrSrc-1:0] err_event_i,
+
+  // head record and counts
+  input  logic                       pop_i,
+  output fault_rec_t                 head_o,
+  output logic       [   CountW-1:0] count_o,
+  output logic       [OverflowW-1:0] overflow_o,
+  output logic                       push_o
+);
+
+  localparam int unsigned SrcW = $clog2(NumErrSrc);
+  localparam int unsigned LostW = $clog2(NumErrSrc + 2);
+  localparam logic [CountW-1:0] FullCount = CountW'(Depth);
+
+  // fields of a record without a job
+  typedef struct packed {
+    logic [QueueW-1:0] queue_num;
+    logic [7:0]        cause;
+    logic [StepW-1:0]  step;
+    logic [LimbW-1:0]  limb;
+    logic [63:0]       detail;
+  } loose_t;
+
+  function automatic logic [3:0] src_unit(input int unsigned src);
+    unit_e unit;
+    case (src)
+      ErrCmd:   unit = UnitCmd;
+      ErrLoad:  unit = UnitLoad;
+      ErrStore: unit = UnitStore;
+      ErrSpad:  unit = UnitSpad;
+      ErrNtt:   unit = UnitNtt;
+      ErrVmu:   unit = UnitVmu;
+      ErrAut:   unit = UnitAut;
+      ErrBcu:   unit = UnitBcu;
+      default:  unit = UnitNone;
+    endcase
+    return unit;
+  endfunction
+
+  // queue errors name their queue and carry the ring index in the detail
+  function automatic logic queue_cause(input logic [7:0] cause);
+    return (cause == 8'(CauseDescChecksum)) || (cause == 8'(CauseCplWrite)) ||
+           (cause == 8'(CauseDescRead));
+  endfunction
+
+  function automatic fault_rec_t loose_record(input loose_t loose, input int unsigned src);
+    fault_rec_t rec;
+    rec        = '0;
+    rec.cause  = loose.cause;
+    rec.unit   = src_unit(src);
+    rec.step   = loose.step;
+    rec.limb   = loose.limb;
+    rec.detail = loose.detail;
+    if (queue_cause(loose.cause)) begin
+      rec.queue      = loose.queue_num;
+      rec.ring_index = loose.detail[RingPtrW-1:0];
+    end
+    return rec;
+  endfunction
+
+  // ===========================================================================
+  // Pending slots
+  // ===========================================================================
+
+  logic                       job_occ_q;
+  fault_rec_t                 job_rec_q;
+  logic       [NumErrSrc-1:0] loose_occ_q;
+  loose_t     [NumErrSrc-1:0] loose_q;
+  logic       [NumErrSrc-1:0] loose_new;
+
+  for (genvar s = 0; s < NumErrSrc; s++) begin : g_new
+    assign loose_new[s] = err_event_i[s].valid && !err_event_i[s].has_job;
+  end
+
+  // ===========================================================================
+  // Push selection, job records first
+  // ===========================================================================
+
+  logic                       rr_valid;
+  logic       [     SrcW-1:0] rr_idx;
+  logic                       sel_valid;
+  fault_rec_t                 sel_rec;
+  logic                       full;
+  logic                       fifo_ready;
+  logic       [   CountW-1:0] fifo_count;
+  logic                       push;
+  logic                       drop;
+  logic                       freed;
+  logic                       job_freed;
+  logic       [NumErrSrc-1:0] loose_freed;
+  logic       [NumErrSrc-1:0] lost;
+
+  vz_integrity_rr #(
+    .Width(NumErrSrc)
+  ) u_rr (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .req_i  (loose_occ_q),
+    .take_i (freed && !job_occ_q),
+    .valid_o(rr_valid),
+    .idx_o  (rr_idx)
+  );
+
+  assign sel_valid = job_occ_q || rr_valid;
+  assign sel_rec   = job_occ_q ? job_rec_q : loose_record(loose_q[rr_idx], 32'(rr_idx));
+
+  // A record that finds the queue full is dropped even when the head is
+  // popped in the same cycle, so a slot is never held by a full queue.
+  assign full      = (fifo_count == FullCount);
+  assign push      = sel_valid && !full && fifo_ready;
+  assign drop      = sel_valid && full;
+  assign freed     = push || drop;
+  assign push_o    = freed;
+  assign job_freed = job_occ_q && freed;
+
+  for (genvar s = 0; s < NumErrSrc; s++) begin : g_slot
+    assign loose_freed[s] = freed && !job_occ_q && (rr_idx == SrcW'(s));
+    assign lost[s]        = loose_new[s] && loose_occ_q[s] && !loose_freed[s];
+  end
+
+  // The job slot is loaded at most once per cycle and freed in the next one,
+  // because the queue refuses a push only when full, when it drops, or in the
+  // first cycle after reset, when no job can have faulted yet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_occ_q   <= 1'b0;
+      loose_occ_q <= '0;
+    end else begin
+      job_occ_q <= job_valid_i || (job_occ_q && !job_freed);
+      for (int s = 0; s < NumErrSrc; s++) begin
+        loose_occ_q[s] <= loose_new[s] || (loose_occ_q[s] && !loose_freed[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i) begin
+      job_rec_q <= job_rec_i;
+    end
+    for (int s = 0; s < NumErrSrc; s++) begin
+      if (loose_new[s] && (!loose_occ_q[s] || loose_freed[s])) begin
+        loose_q[s] <= '{
+          queue_num: err_event_i[s].queue,
+          cause: err_event_i[s].cause,
+          step: err_event_i[s].step,
+          limb: err_event_i[s].limb,
+          detail: err_event_i[s].detail
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record queue
+  // ===========================================================================
+
+  // The queue is split into two halves pushed and popped together, so that
+  // neither array exceeds the 4,096-bit limit of the synthesis flow.
+  localparam int unsigned RecW = $bits(fault_rec_t);
+  localparam int unsigned HalfW = RecW / 2;
+
+  typedef logic [HalfW-1:0] half_t;
+
+  logic                    out_valid;
+  logic                    hi_valid;
+  logic                    hi_ready;
+  logic       [CountW-1:0] hi_count;
+  half_t                   out_lo;
+  half_t                   out_hi;
+  fault_rec_t              out_rec;
+
+  vz_fifo #(
+    .Depth (Depth),
+    .data_t(half_t)
+  ) u_fifo_lo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (sel_valid && !full),
+    .in_ready_o (fifo_ready),
+    .in_data_i  (sel_rec[HalfW-1:0]),
+    .out_valid_o(out_valid),
+    .out_ready_i(pop_i),
+    .out_data_o (out_lo),
+    .count_o    (fifo_count)
+  );
+
+  vz_fifo #(
+    .Depth (Depth),
+    .data_t(half_t)
+  ) u_fifo_hi (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (sel_valid && !full),
+    .in_ready_o (hi_ready),
+    .in_data_i  (sel_rec[RecW-1:HalfW]),
+    .out_valid_o(hi_valid),
+    .out_ready_i(pop_i),
+    .out_data_o (out_hi),
+    .count_o    (hi_count)
+  );
+
+  assign out_rec = {out_hi, out_lo};
+
+  // head and count are registered for the register read path, so they
+  // follow the queue by one cycle
+  fault_rec_t              head_q;
+  logic       [CountW-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      count_q <= '0;
+    end else begin
+      head_q  <= out_valid ? out_rec : '0;
+      count_q <= fifo_count;
+    end
+  end
+
+  assign head_o  = head_q;
+  assign count_o = count_q;
+
+  // ===========================================================================
+  // Dropped records
+  // ===========================================================================
+
+  logic [LostW-1:0] lost_count;
+
+  always_comb begin
+    lost_count = LostW'(drop);
+    for (int s = 0; s < NumErrSrc; s++) begin
+      lost_count = lost_count + LostW'(lost[s]);
+    end
+  end
+
+  vz_integrity_ctr #(
+    .IncW  (LostW),
+    .CountW(OverflowW)
+  ) u_overflow (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(1'b0),
+    .inc_i  (lost_count),
+    .count_o(overflow_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_job_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_i |-> !job_occ_q || job_freed);
+
+  a_push_not_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (fifo_count < FullCount));
+
+  a_drop_only_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop |-> full && !push);
+
+  a_halves_lockstep: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (hi_valid == out_valid) && (hi_ready == fifo_ready) && (hi_count == fifo_count));
+
+  a_head_zero_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (count_q == '0) |-> (head_q == '0));
+
+  a_inputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({job_valid_i, pop_i, loose_new}));
+
+  /* verilator lint_on SYNCASYNCNET */
+  // verilog_format: on
+`endif
+
+endmodule
