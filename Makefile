@@ -82,4 +82,7 @@ ci:
 -include dv/tb/tb.mk
 -include dv/murphi/model.mk
 -include dv/mutants/mutants.mk
+-include dv/mutants/eqy/eqy.mk
+-include dv/formal/formal.mk
+-include dv/cov/cov.mk
 -include syn/syn.mk

@@ -116,3 +116,67 @@ list of the README.
        another job's abort.
      - First error per unit and attempt only, one event per unit per cycle.
      - pending: top-level test
+
+Second review
+=============
+
+A second review of the plan against the requirements found the cases below.
+Each held for the plan, and each is now settled in the specification.
+
+.. list-table:: Second review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - SR-1
+     - high
+     - A LOAD whose region quad steps past the job's region wrote valid words
+       into another job's region, because only the memory extent was checked
+       at run time.
+     - Every generated region address, with its transfer length, is checked
+       against the region size before the base is added (cause REGION).
+     - ``make test-load``, ``make test-store``, ``make test-top``
+       (errors:region)
+   * - SR-2
+     - high
+     - A WAIT_PREV job behind a predecessor that retired INVALID ran on
+       stale data and reported success.
+     - A failed bit per queue (QUEUE_FAILED) is set by every retirement
+       other than OK and cleared only by software, and a WAIT_PREV job that
+       finds it set retires DEPENDENCY.
+     - ``make test-cmd``; top-level case pending
+   * - SR-3
+     - high
+     - A descriptor whose region exceeds the scratchpad passed validation,
+       never fitted, and froze admission for every queue.
+     - Validation rule 3 rejects a region of zero slots or one larger than
+       the scratchpad.
+     - ``make test-top`` (validation:rule_03, rule_03b)
+   * - SR-4
+     - medium
+     - An error response to a completion-record write had no safe outcome:
+       an abort would rerun a job whose region was freed, and ignoring it
+       lost the result.
+     - The record is rewritten up to RETRY_LIMIT, then the queue stops with
+       a fault record, and CR_TAIL advances only after OKAY.
+     - ``make test-top`` (errors:cpl_write_once, cpl_write_stop)
+   * - SR-5
+     - medium
+     - Limbs packed back to back with their trailers made 1 KiB bursts cross
+       4 KiB boundaries.
+     - Limbs start on 1 KiB boundaries (MEM_BASE aligned, index in KiB),
+       trailers go as separate single-beat bursts, and the padded stride is
+       4N + 1024 bytes.
+     - ``make test-top`` (4 KiB assertion in the HBM stand-in on every case)
+   * - SR-6
+     - medium
+     - A STORE reading aligned 64-word half rows always shared 32 banks with
+       the forward NTT's reads and halved its rate.
+     - The store engine reads a row as two groups of four 16-word beats split
+       by bank bit 4, which run beside the NTT's groups without conflict.
+     - ``make test-spad`` (grant rates beside the NTT pattern); top-level
+       throughput case pending

@@ -1012,8 +1012,10 @@ job before STATUS.QUARANTINED reads zero. Other jobs and queues are not stalled 
 any of this.
 
 The watchdog counts the cycles in which a step of the job is running without
-the job finishing a limb, restarting at every limb finished. Time spent
-queued behind other jobs does not count. Reaching the budget (WDOG_BUDGET or
+the job finishing a limb, restarting at every limb finished. A step is
+running from its start until its last limb finishes, except while it waits
+for its producer's next limb, so time spent queued behind other jobs does
+not count. Reaching the budget (WDOG_BUDGET or
 WDOG_DEFAULT) is an uncorrected error (cause WATCHDOG).
 
 Fault records

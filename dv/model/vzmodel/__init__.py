@@ -1,0 +1,6 @@
+# =============================================================================
+# __init__.py : Vierzon-FHE transaction-level reference model
+# =============================================================================
+
+from .case import Case, ModelError
+from .emit import generate

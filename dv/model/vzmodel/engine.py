@@ -1,0 +1,662 @@
+# =============================================================================
+# engine.py : validation, job execution and expected outcomes
+# =============================================================================
+
+import numpy as np
+
+from . import arith
+from . import desc
+from . import ntt
+from . import spec
+from .case import ModelError
+
+FULL = 0xFFFFFFFF
+
+# unit that reports each job cause, None where the specification leaves it open
+CAUSE_UNIT = {
+    spec.CAUSE_LOAD_CHECKSUM: spec.UNIT_LOAD,
+    spec.CAUSE_LOAD_RANGE:    spec.UNIT_LOAD,
+    spec.CAUSE_READ_SLVERR:   spec.UNIT_LOAD,
+    spec.CAUSE_READ_DECERR:   spec.UNIT_LOAD,
+    spec.CAUSE_LOAD_EXTENT:   spec.UNIT_LOAD,
+    spec.CAUSE_TRAILER:       spec.UNIT_LOAD,
+    spec.CAUSE_WRITE_SLVERR:  spec.UNIT_STORE,
+    spec.CAUSE_WRITE_DECERR:  spec.UNIT_STORE,
+    spec.CAUSE_WINDOW:        spec.UNIT_STORE,
+}
+
+
+class Abort(Exception):
+    """First uncorrected error of an attempt."""
+
+    def __init__(self, cause, step=None, limb=None, unit=None, final=False):
+        super().__init__(cause)
+        self.cause = cause
+        self.final = final
+        self.step = step
+        self.limb = limb
+        self.unit = CAUSE_UNIT.get(cause) if unit is None else unit
+
+
+class Outcome:
+    """Everything the testbench checks for one case."""
+
+    def __init__(self):
+        self.completions = {}
+        self.faults = []
+        self.final = None
+        self.unknown_beats = set()
+        self.record_masks = {}
+        self.compare = []
+        self.store_bursts = []
+        self.write_ranges = []
+        self.registers = []
+        self.retries = 0
+        self.job_err = 0
+        self.ecc_corr = 0
+        self.ecc_uncorr = 0
+        # seed-table reads per attempt are not fixed, so ECC_UNCORR is a lower bound
+        self.ecc_uncorr_exact = True
+        self.queue_failed = 0
+        self.irq_status = 0
+        self.retired = {}
+        self.stopped = {}
+
+
+# -----------------------------------------------------------------------------
+# Injected faults as the memory model sees them
+# -----------------------------------------------------------------------------
+
+class Injector:
+    def __init__(self, injections):
+        self.items = [(item, item.count) for item in injections]
+        self.remaining = [item.count for item in injections]
+        self.ranged = False
+
+    @staticmethod
+    def _matches(item, addr):
+        high = getattr(item, "high", None)
+        if high is None:
+            return item.addr == addr
+        return item.addr <= addr < high
+
+    def _fire(self, kind, addr):
+        hits = []
+        for position, (item, _) in enumerate(self.items):
+            if item.kind != kind or not self._matches(item, addr):
+                continue
+            if item.count == 0:
+                hits.append(item)
+            elif self.remaining[position] > 0:
+                self.remaining[position] -= 1
+                hits.append(item)
+        return hits
+
+    def read_beat(self, addr, words):
+        """Return (words, resp) of one read beat; ranged tells whether the
+        error came from a range of read errors."""
+        words = words.copy()
+        for item in self._fire("flip", addr):
+            words[item.word] ^= np.uint32(1 << item.bit)
+        resp = spec.RESP_OKAY
+        self.ranged = False
+        for item in self._fire("rerr", addr):
+            resp = item.resp
+            self.ranged = getattr(item, "high", None) is not None
+        return words, resp
+
+    def write_burst(self, addr):
+        resp = spec.RESP_OKAY
+        for item in self._fire("berr", addr):
+            resp = item.resp
+        return resp
+
+
+def _inside(low, high, bounds):
+    return bounds[0] <= low and high <= bounds[1] and high <= 1 << 48
+
+
+def _overlap(a, b):
+    return a[0] < a[1] and b[0] < b[1] and a[0] < b[1] and b[0] < a[1]
+
+
+# -----------------------------------------------------------------------------
+# Validation
+# -----------------------------------------------------------------------------
+
+def validate(header, moduli, spad_words, invalid=()):
+    """Return the number of the first failing rule, or 0; `invalid` holds moduli
+    whose VALID bit hardware has cleared."""
+    hdr = header
+    steps = [desc.Step(s, hdr.record(s)) for s in range(hdr.step_count)]
+    n = 1 << hdr.log_n if hdr.log_n < 32 else 0
+    log_n_ok = spec.LOG_N_MIN <= hdr.log_n <= spec.LOG_N_MAX
+
+    def rule1():
+        return not log_n_ok
+
+    def rule2():
+        return hdr.step_count == 0 or hdr.step_count > spec.MAX_STEPS
+
+    def rule3():
+        return hdr.region_slots == 0 or hdr.region_slots * n > spad_words
+
+    def rule4():
+        return hdr.reserved_set()
+
+    def rule5():
+        return hdr.window_base % 1024 != 0 or hdr.window[1] > (1 << 48)
+
+    def rule6():
+        return any(step.opcode not in spec.OPS_IN_BUILD for step in steps)
+
+    def rule7():
+        return any(step.limb_count == 0 or step.limb_count > spec.MAX_LIMBS for step in steps)
+
+    def rule8():
+        for step in steps:
+            last = step.first_mod + step.limb_count - 1
+            if last >= spec.NUM_MODULI:
+                return True
+            for index in range(step.first_mod, last + 1):
+                mod = moduli.get(index)
+                if (mod is None or not mod.table_valid or index in invalid
+                        or mod.max_log_n < hdr.log_n):
+                    return True
+        return False
+
+    def rule9():
+        return any(step.has_producer and step.producer >= step.index for step in steps)
+
+    def passes_odd():
+        return ((hdr.log_n + 1) // 2) % 2 == 1
+
+    def rule10():
+        for step in steps:
+            if not step.is_ntt:
+                continue
+            slot_in, slot_out, slot_tmp, slot_tmp2 = step.slots
+            used = [slot_in, slot_out, slot_tmp]
+            if slot_in == slot_out and passes_odd():
+                used.append(slot_tmp2)
+            if any(slot + step.limb_count > hdr.region_slots for slot in used):
+                return True
+        return False
+
+    def rule11():
+        for step in steps:
+            if not step.is_ntt:
+                continue
+            count = step.limb_count
+            slot_in, slot_out, slot_tmp, slot_tmp2 = step.slots
+            r_in = (slot_in, slot_in + count)
+            r_out = (slot_out, slot_out + count)
+            r_tmp = (slot_tmp, slot_tmp + count)
+            r_tmp2 = (slot_tmp2, slot_tmp2 + count)
+            if _overlap(r_tmp, r_in) or _overlap(r_tmp, r_out):
+                return True
+            if r_out != r_in and _overlap(r_out, r_in):
+                return True
+            if r_out == r_in and passes_odd() and (_overlap(r_tmp2, r_in) or _overlap(r_tmp2, r_tmp)):
+                return True
+        return False
+
+    def quad_bad(quad):
+        if quad.mode == 3:
+            return True
+        if quad.mode == spec.MODE_MODULO:
+            return quad.mod_len == 0 or quad.index >= quad.mod_len or quad.incr >= quad.mod_len
+        if quad.mode == spec.MODE_REVERSE:
+            return quad.rc_bits == 0
+        return False
+
+    def rule12():
+        return any(step.is_xfer and (quad_bad(step.mem_quad) or quad_bad(step.reg_quad))
+                   for step in steps)
+
+    def rule13():
+        for step in steps:
+            if step.is_xfer and step.mem_quad.base % 1024:
+                return True
+            if step.reserved_set():
+                return True
+        return False
+
+    def rule14():
+        return any(step.opcode == spec.OP_LOAD and _overlap(step.extent, hdr.window)
+                   for step in steps)
+
+    rules = (rule1, rule2, rule3, rule4, rule5, rule6, rule7, rule8, rule9, rule10, rule11,
+             rule12, rule13, rule14)
+    for number, rule in enumerate(rules, start=1):
+        if rule():
+            return number
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# One attempt of a job
+# -----------------------------------------------------------------------------
+
+class Attempt:
+    def __init__(self, model, header, job, number=0):
+        self.model = model
+        self.hdr = header
+        self.job = job
+        self.number = number
+        self.n = header.n
+        self.size = header.region_slots * self.n
+        self.region = np.zeros(self.size, dtype=np.uint64)
+        self.known = np.zeros(self.size, dtype=bool)
+        # bits flipped per region word, cleared when the word is written
+        self.flipped = {}
+        if job is not None and job.fresh_region:
+            self.known[:] = True
+
+    def run(self):
+        """A forced abort replaces whatever outcome the attempt would have had, so
+        the attempt still runs and takes the injected faults it meets."""
+        job = self.job
+        forced = None
+        if job is not None and job.forced_abort is not None:
+            if job.forced_attempts is None or self.number < job.forced_attempts:
+                forced = job.forced_abort
+        try:
+            self._steps()
+        except Abort:
+            if forced is None:
+                raise
+        if forced is not None:
+            raise forced
+
+    def _steps(self):
+        job = self.job
+        for s in range(self.hdr.step_count):
+            step = desc.Step(s, self.hdr.record(s))
+            if step.opcode == spec.OP_LOAD:
+                self.load(step)
+            elif step.opcode == spec.OP_STORE:
+                self.store(step)
+            else:
+                self.transform(step)
+            if job is not None and self.number == 0:
+                for flip in job.spad_flips:
+                    if flip.after_step == s:
+                        self.flipped[flip.word] = flip.bits
+
+    # scratchpad errors ------------------------------------------------------
+
+    def _wrote(self, start, count):
+        for word in [w for w in self.flipped if start <= w < start + count]:
+            del self.flipped[word]
+
+    def _read(self, s, limb, start, count):
+        """A unit reads region words [start, start+count) once."""
+        for word in sorted(w for w in self.flipped if start <= w < start + count):
+            if self.flipped[word] == 1:
+                self.model.out.ecc_corr += 1
+            else:
+                self.model.out.ecc_uncorr += 1
+                raise Abort(spec.CAUSE_SPAD_DED, s, limb, unit=None)
+
+    # granules ---------------------------------------------------------------
+
+    def _granules(self, step):
+        """Yield (limb, kind, memory address, region address) in issue order."""
+        mem = step.mem_quad
+        reg = step.reg_quad
+        blocks = self.n // spec.BURST_WORDS
+        for limb in range(step.limb_count):
+            if step.granule == 0:
+                base = mem.base + mem.index * 1024
+                region = (reg.base + reg.index) * spec.BURST_WORDS
+                yield limb, "limb", base, region
+                mem.advance()
+                reg.advance()
+            else:
+                for _ in range(blocks):
+                    base = mem.base + mem.index * 1024
+                    region = (reg.base + reg.index) * spec.BURST_WORDS
+                    yield limb, "burst", base, region
+                    mem.advance()
+                    reg.advance()
+                base = mem.base + mem.index * 1024
+                yield limb, "trailer", base, None
+                mem.advance()
+
+    def _pieces(self, step):
+        """Per limb: list of (memory address, region address, words) and trailer address."""
+        limbs = {}
+        for limb, kind, base, region in self._granules(step):
+            entry = limbs.setdefault(limb, {"data": [], "trailer": None})
+            if kind == "limb":
+                for block in range(self.n // spec.BURST_WORDS):
+                    entry["data"].append((base + 1024 * block, region + spec.BURST_WORDS * block,
+                                          region, self.n))
+                entry["trailer"] = base + 4 * self.n
+            elif kind == "burst":
+                entry["data"].append((base, region, region, spec.BURST_WORDS))
+            else:
+                entry["trailer"] = base
+        return limbs
+
+    def _check_region(self, s, limb, region, length):
+        if region < 0 or region + length > self.size:
+            raise Abort(spec.CAUSE_REGION, s, limb, unit=None)
+
+    # steps -----------------------------------------------------------------
+
+    def load(self, step):
+        extent = step.extent
+        inject = self.model.injector
+        for limb, entry in sorted(self._pieces(step).items()):
+            mod_index = step.first_mod + limb
+            q = self.model.moduli[mod_index].q
+            values = np.zeros(self.n, dtype=np.uint64)
+            for offset, (addr, region, granule_region, granule_len) in enumerate(entry["data"]):
+                self._check_region(step.index, limb, granule_region, granule_len)
+                if not _inside(addr, addr + spec.BURST_BYTES, extent):
+                    raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb)
+                burst = self._read_burst(addr, step.index, limb)
+                values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS] = burst
+            taddr = entry["trailer"]
+            if not _inside(taddr, taddr + spec.BEAT_BYTES, extent):
+                raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb)
+            words, resp = inject.read_beat(taddr, self.model.mem.read(taddr, spec.BEAT_WORDS))
+            if resp != spec.RESP_OKAY:
+                raise Abort(self._read_cause(resp), step.index, None if inject.ranged else limb)
+            if np.any(values >= q):
+                raise Abort(spec.CAUSE_LOAD_RANGE, step.index, limb)
+            if int(words[0]) != arith.limb_checksum(values, q):
+                raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, limb)
+            if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != self.hdr.log_n:
+                raise Abort(spec.CAUSE_TRAILER, step.index, limb)
+            for offset, (_, region, _, _) in enumerate(entry["data"]):
+                chunk = values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS]
+                self.region[region:region + spec.BURST_WORDS] = chunk
+                self.known[region:region + spec.BURST_WORDS] = True
+                self._wrote(region, spec.BURST_WORDS)
+
+    @staticmethod
+    def _read_cause(resp):
+        return spec.CAUSE_READ_DECERR if resp == spec.RESP_DECERR else spec.CAUSE_READ_SLVERR
+
+    def _read_burst(self, addr, s, limb):
+        out = []
+        for beat in range(spec.BURST_BYTES // spec.BEAT_BYTES):
+            beat_addr = addr + beat * spec.BEAT_BYTES
+            words, resp = self.model.injector.read_beat(
+                beat_addr, self.model.mem.read(beat_addr, spec.BEAT_WORDS))
+            if resp != spec.RESP_OKAY:
+                raise Abort(self._read_cause(resp), s, None if self.model.injector.ranged else limb)
+            out.append(words)
+        return np.concatenate(out).astype(np.uint64)
+
+    def store(self, step):
+        window = self.hdr.window
+        for limb, entry in sorted(self._pieces(step).items()):
+            mod_index = step.first_mod + limb
+            q = self.model.moduli[mod_index].q
+            values = np.zeros(self.n, dtype=np.uint64)
+            for offset, (addr, region, granule_region, granule_len) in enumerate(entry["data"]):
+                self._check_region(step.index, limb, granule_region, granule_len)
+                if not _inside(addr, addr + spec.BURST_BYTES, window):
+                    raise Abort(spec.CAUSE_WINDOW, step.index, limb)
+                if not self.known[region:region + spec.BURST_WORDS].all():
+                    raise ModelError("job %#x step %d stores scratchpad words no step wrote"
+                                     % (self.hdr.job_tag, step.index))
+                self._read(step.index, limb, region, spec.BURST_WORDS)
+                chunk = self.region[region:region + spec.BURST_WORDS]
+                values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS] = chunk
+                self.model.record_store(addr, q)
+                self.model.mem.write(addr, chunk)
+                self.model.wrote_beats(addr, spec.BURST_BYTES)
+                resp = self.model.injector.write_burst(addr)
+                if resp != spec.RESP_OKAY:
+                    raise Abort(spec.CAUSE_WRITE_DECERR if resp == spec.RESP_DECERR
+                                else spec.CAUSE_WRITE_SLVERR, step.index, limb)
+            taddr = entry["trailer"]
+            if not _inside(taddr, taddr + spec.BEAT_BYTES, window):
+                raise Abort(spec.CAUSE_WINDOW, step.index, limb)
+            self.model.mem.write(taddr, arith.trailer_words(values, q, mod_index, self.hdr.log_n))
+            self.model.wrote_beats(taddr, spec.BEAT_BYTES)
+            resp = self.model.injector.write_burst(taddr)
+            if resp != spec.RESP_OKAY:
+                raise Abort(spec.CAUSE_WRITE_DECERR if resp == spec.RESP_DECERR
+                            else spec.CAUSE_WRITE_SLVERR, step.index, limb)
+
+    def transform(self, step):
+        slot_in, slot_out, slot_tmp, slot_tmp2 = step.slots
+        n = self.n
+        odd = ((self.hdr.log_n + 1) // 2) % 2 == 1
+        for limb in range(step.limb_count):
+            mod = self.model.moduli[step.first_mod + limb]
+            src = (slot_in + limb) * n
+            if not self.known[src:src + n].all():
+                raise ModelError("job %#x step %d transforms scratchpad words no step wrote"
+                                 % (self.hdr.job_tag, step.index))
+            self._read(step.index, limb, src, n)
+            if mod.index in self.model.seed_bad:
+                self.model.seed_ded(mod.index)
+                raise Abort(spec.CAUSE_SEED_DED, step.index, limb, unit=spec.UNIT_NTT)
+            data = self.region[src:src + n]
+            psi = ntt.psi_of(mod.chain, self.hdr.log_n)
+            if step.opcode == spec.OP_NTT_FWD:
+                result = ntt.forward(data, mod.q, psi)
+            else:
+                result = ntt.inverse(data, mod.q, psi)
+            for temp in [slot_tmp] + ([slot_tmp2] if slot_in == slot_out and odd else []):
+                start = (temp + limb) * n
+                self.known[start:start + n] = False
+            dst = (slot_out + limb) * n
+            self.region[dst:dst + n] = np.asarray(result, dtype=np.uint64)
+            self.known[dst:dst + n] = True
+            self._wrote(dst, n)
+
+
+# -----------------------------------------------------------------------------
+# Whole case
+# -----------------------------------------------------------------------------
+
+class Model:
+    def __init__(self, case):
+        self.case = case
+        self.moduli = case.moduli
+        self.spad_words = spec.spad_words(case.spad_rows)
+        self.mem = case.mem.copy()
+        self.injector = Injector(case.injections)
+        self.out = Outcome()
+        self._store_set = set()
+        self.seed_bad = set(case.seed_faults)
+        self.invalid_moduli = set()
+
+    def seed_ded(self, index):
+        """A seed-table double error read: counted, and VALID of the modulus cleared."""
+        self.out.ecc_uncorr += 1
+        self.out.ecc_uncorr_exact = False
+        self.invalid_moduli.add(index)
+
+    # bookkeeping -------------------------------------------------------------
+
+    def record_store(self, addr, q):
+        if (addr, q) not in self._store_set:
+            self._store_set.add((addr, q))
+            self.out.store_bursts.append((addr, q))
+
+    def wrote_beats(self, addr, nbytes):
+        for beat in range(addr, addr + nbytes, spec.BEAT_BYTES):
+            self.out.unknown_beats.discard(beat)
+
+    def unknown_range(self, low, high):
+        for beat in range(low & ~63, high, spec.BEAT_BYTES):
+            self.out.unknown_beats.add(beat)
+
+    def push_fault(self, words, mask):
+        self.out.faults.append((words, mask))
+        self.out.irq_status |= spec.IRQ_FAULT
+
+    # queue processing --------------------------------------------------------
+
+    def fetch(self, queue, index):
+        addr = queue.dr_base + (index % (1 << queue.dr_size_log)) * spec.BURST_BYTES
+        words = []
+        error = False
+        for beat in range(spec.BURST_BYTES // spec.BEAT_BYTES):
+            beat_addr = addr + beat * spec.BEAT_BYTES
+            data, resp = self.injector.read_beat(beat_addr, self.mem.read(beat_addr, spec.BEAT_WORDS))
+            error |= resp != spec.RESP_OKAY
+            words.extend(int(word) for word in data)
+        if error:
+            return None, spec.CAUSE_DESC_READ
+        if arith.desc_checksum(words) != words[15]:
+            return None, spec.CAUSE_DESC_CHECKSUM
+        return words, 0
+
+    def run_queue(self, queue):
+        qid = queue.qid
+        records = self.out.completions.setdefault(qid, [])
+        retired = 0
+        clear_stops = queue.clear_stops
+        stopped = None
+        for index, job in enumerate(queue.jobs):
+            if index in queue.failed_clears:
+                self.out.queue_failed &= ~(1 << qid)
+            words = None
+            while words is None:
+                for _ in range(self.case.retry_limit + 1):
+                    words, cause = self.fetch(queue, index)
+                    if words is not None:
+                        break
+                if words is None:
+                    mask = [0x0000_FF1F, 0, 0, 0, 0]
+                    self.push_fault(desc.fault_words(qid, False, cause), mask)
+                    self.out.irq_status |= spec.IRQ_QSTOP
+                    if clear_stops == 0:
+                        stopped = cause
+                        break
+                    clear_stops -= 1
+            if stopped is not None:
+                break
+            record, mask = self.run_job(qid, index, job, words)
+            cr_addr = queue.cr_base + (index % (1 << queue.cr_size_log)) * spec.BEAT_BYTES
+            self.mem.write(cr_addr, record)
+            self.out.record_masks[cr_addr] = mask
+            written = False
+            while not written:
+                for _ in range(self.case.retry_limit + 1):
+                    if self.injector.write_burst(cr_addr) == spec.RESP_OKAY:
+                        written = True
+                        break
+                if not written:
+                    self.push_fault(desc.fault_words(qid, False, spec.CAUSE_CPL_WRITE),
+                                    [0x0000_FF1F, 0, 0, 0, 0])
+                    self.out.irq_status |= spec.IRQ_QSTOP
+                    if clear_stops == 0:
+                        stopped = spec.CAUSE_CPL_WRITE
+                        break
+                    clear_stops -= 1
+            if stopped is not None:
+                break
+            records.append((record, mask))
+            retired += 1
+            self.out.irq_status |= 1 << qid
+            status = record[2] & 0xF
+            if status != spec.ST_OK:
+                self.out.queue_failed |= 1 << qid
+        self.out.retired[qid] = retired
+        self.out.stopped[qid] = stopped
+
+    def run_job(self, qid, index, job, words):
+        header = desc.Header(words)
+        rule = validate(header, self.moduli, self.spad_words, self.invalid_moduli)
+        mask = [FULL] * 16
+        mask[4] = mask[5] = 0
+        if rule:
+            return desc.cpl_words(header.job_tag, index, qid, spec.ST_INVALID, 0, rule=rule), mask
+        if header.wait_prev and self.out.queue_failed >> qid & 1:
+            return desc.cpl_words(header.job_tag, index, qid, spec.ST_DEPENDENCY, 0), mask
+        self.out.write_ranges.append(header.window)
+        last = None
+        attempts = 0
+        while True:
+            attempts += 1
+            try:
+                Attempt(self, header, job, attempts - 1).run()
+                status = spec.ST_OK
+                break
+            except Abort as abort:
+                last = abort
+                self.out.job_err += 1
+                if attempts - 1 < self.case.retry_limit and not abort.final:
+                    self.out.retries += 1
+                    continue
+                status = spec.ST_FAULT
+                break
+        if status == spec.ST_FAULT:
+            self.unknown_range(*header.window)
+        cause = unit = step = limb = 0
+        if last is not None:
+            cause = last.cause
+            unit = last.unit or 0
+            step = last.step or 0
+            limb = last.limb or 0
+            if last.unit is None:
+                mask[3] &= ~0xF
+            if last.step is None:
+                mask[3] &= ~0xF0
+            if last.limb is None:
+                mask[3] &= ~0x7F00
+        record = desc.cpl_words(header.job_tag, index, qid, status, attempts, cause=cause,
+                                unit=unit, step=step, limb=limb)
+        if status == spec.ST_FAULT:
+            fmask = [FULL, FULL, FULL, 0, 0]
+            if last.unit is None:
+                fmask[0] &= ~0x000F_0000
+            if last.step is None:
+                fmask[0] &= ~0x00F0_0000
+            if last.limb is None:
+                fmask[0] &= ~0x7F00_0000
+            self.push_fault(desc.fault_words(qid, True, cause, unit, step, limb, index, attempts,
+                                             header.job_tag), fmask)
+        return record, mask
+
+    # hazards -----------------------------------------------------------------
+
+    def check_hazards(self):
+        """Reject cases whose memory outcome depends on the order of unordered jobs."""
+        entries = []
+        for queue in self.case.queues.values():
+            for index, job in enumerate(queue.jobs):
+                header = desc.Header(job.words())
+                reads = [desc.Step(s, header.record(s)).extent for s in range(min(header.step_count, 15))
+                         if desc.Step(s, header.record(s)).opcode == spec.OP_LOAD]
+                entries.append((queue.qid, index, job.wait_prev, header.window, reads))
+        for a in range(len(entries)):
+            for b in range(a + 1, len(entries)):
+                qa, ia, _, wa, ra = entries[a]
+                qb, ib, wait_b, wb, rb = entries[b]
+                if qa == qb and wait_b:
+                    continue
+                if _overlap(wa, wb) or any(_overlap(wa, r) for r in rb) or any(_overlap(wb, r) for r in ra):
+                    raise ModelError("jobs q%d/%d and q%d/%d touch one address in no fixed order"
+                                     % (qa, ia, qb, ib))
+
+    # top -----------------------------------------------------------------------
+
+    def run(self):
+        self.case.place_descriptors()
+        self.mem = self.case.mem.copy()
+        self.check_hazards()
+        for qid in sorted(self.case.queues):
+            self.run_queue(self.case.queues[qid])
+        self.out.final = self.mem
+        self._compare_regions()
+        return self.out
+
+    def _compare_regions(self):
+        regions = []
+        for queue in self.case.queues.values():
+            regions.append((queue.dr_base, queue.dr_base + (1 << queue.dr_size_log) * spec.BURST_BYTES))
+            regions.append((queue.cr_base, queue.cr_base + (1 << queue.cr_size_log) * spec.BEAT_BYTES))
+        regions.extend(window for window in self.out.write_ranges if window[0] < window[1])
+        self.out.compare = regions

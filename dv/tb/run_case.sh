@@ -1,0 +1,21 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_case.sh : generate one case with the model and simulate it
+# =============================================================================
+# usage: run_case.sh <binary> <build folder> <case> <seed>, SIM_ARGS for the simulator
+set -u
+bin=$1; build=$2; name=$3; seed=$4
+dir="$build/${name//:/_}"
+mkdir -p "$dir"
+if ! PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=dv/model ${PYTHON:-python3} -m vzmodel "$name" "$seed" "$dir" \
+     --cases dv/tests/cases > "$dir/model.log" 2>&1; then
+  echo "FAIL $name (model: $dir/model.log)"
+  exit 1
+fi
+"$bin" ${SIM_ARGS:-} +verilator+seed+"$seed" +case="$dir" > "$dir/sim.log" 2>&1
+if grep -q "^TB RESULT: PASS" "$dir/sim.log"; then
+  echo "PASS $name"
+else
+  echo "FAIL $name ($dir/sim.log)"
+  exit 1
+fi

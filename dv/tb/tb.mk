@@ -1,0 +1,49 @@
+# =============================================================================
+# tb.mk : top-level testbench and reference-model targets
+# =============================================================================
+
+TB_DIR    := dv/tb
+TB_BUILD  := $(BUILD)/top
+TB_OBJ    := $(TB_BUILD)/obj
+TB_BIN    := $(TB_OBJ)/Vtb_vz_top
+TB_LIST   := dv/tests/cases/top.list
+TB_KNOWN  := dv/tests/cases/known_failures.txt
+TB_PAR    ?= $(JOBS)
+TB_SRCS   := $(TB_DIR)/vz_tb_pkg.sv \
+             $(TB_DIR)/vz_tb_axi_mem.sv \
+             $(TB_DIR)/vz_tb_host.sv \
+             $(TB_DIR)/tb_vz_top.sv
+TB_RTL    := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f)
+MODEL_DIR := dv/model
+
+.PHONY: test-top tb-build model-selftest
+
+# ---------------------------------------------------------------------------
+# Testbench build, once for every case
+# ---------------------------------------------------------------------------
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_SRCS) $(TB_RTL)
+	@mkdir -p $(TB_OBJ)
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_vz_top -Mdir $(TB_OBJ) -o Vtb_vz_top \
+	  -f $(RTL_F) $(TB_SRCS) > $(TB_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
+
+# ---------------------------------------------------------------------------
+# Cases: model files into $(TB_BUILD)/<case>/, then one simulation each
+# ---------------------------------------------------------------------------
+
+test-top: $(TB_BIN)
+	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
+	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
+	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/results.txt; \
+	$(TB_DIR)/report.sh $(TB_BUILD)/results.txt $(TB_LIST) $(TB_KNOWN)
+
+# ---------------------------------------------------------------------------
+# Reference-model self-tests
+# ---------------------------------------------------------------------------
+
+model-selftest:
+	@mkdir -p $(BUILD)/model
+	@cd $(MODEL_DIR) && PYTHONDONTWRITEBYTECODE=1 $(PYTHON) test_model.py

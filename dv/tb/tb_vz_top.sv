@@ -1,0 +1,175 @@
+// =============================================================================
+// tb_vz_top.sv : top-level testbench of vz_top
+// =============================================================================
+
+module tb_vz_top;
+
+  import vz_pkg::*;
+  import vz_tb_pkg::*;
+
+  localparam realtime HalfPeriod = 1.389ns;
+
+  logic                    clk;
+  logic                    rst_n;
+  logic [1:0]              rst_sync;
+  logic                    in_reset;
+  apb_req_t                apb_req;
+  apb_rsp_t                apb_rsp;
+  axi_req_t [AxiPorts-1:0] axi_req;
+  axi_rsp_t [AxiPorts-1:0] axi_rsp;
+  logic                    irq;
+  logic [31:0]             irq_enable_seen;
+
+  // ===========================================================================
+  // Clock and the internal reset as the specification describes it
+  // ===========================================================================
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rst_sync <= 2'b00;
+    else rst_sync <= {rst_sync[0], 1'b1};
+  end
+  assign in_reset = !rst_sync[1];
+
+  // ===========================================================================
+  // Design, memory ports and host
+  // ===========================================================================
+
+  vz_top #(
+    .Cfg       (VzSimCfg),
+    .apb_req_t (apb_req_t),
+    .apb_rsp_t (apb_rsp_t),
+    .axi_req_t (axi_req_t),
+    .axi_rsp_t (axi_rsp_t)
+  ) dut (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .apb_req_i (apb_req),
+    .apb_rsp_o (apb_rsp),
+    .axi_req_o (axi_req),
+    .axi_rsp_i (axi_rsp),
+    .irq_o     (irq)
+  );
+
+  for (genvar p = 0; p < AxiPorts; p++) begin : g_port
+    vz_tb_axi_mem #(
+      .Port (p)
+    ) hbm (
+      .clk_i (clk),
+      .rst_i (in_reset),
+      .req_i (axi_req[p]),
+      .rsp_o (axi_rsp[p])
+    );
+  end
+
+  vz_tb_host host (
+    .clk_i      (clk),
+    .in_reset_i (in_reset),
+    .rst_no     (rst_n),
+    .apb_req_o  (apb_req),
+    .apb_rsp_i  (apb_rsp),
+    .irq_i      (irq)
+  );
+
+  assign irq_enable_seen = host.irq_enable;
+
+  // ===========================================================================
+  // Fault injection into RAMs and the NTT datapath
+  // ===========================================================================
+
+  // scratchpad words are poked between clock edges, by the bank that owns them
+  for (genvar b = 0; b < NumBanks; b++) begin : g_spad_poke
+    always @(negedge clk) begin
+      if (spad_poke.valid && spad_poke.bank == b) begin
+        dut.u_spad.g_bank[b].u_ram.mem[spad_poke.row] ^= spad_poke.mask;
+        spad_poke.valid = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (seed_poke.valid) begin
+      dut.u_ntt.u_seed.u_ram.mem[seed_poke.row] ^= seed_poke.mask;
+      seed_poke.valid = 1'b0;
+    end
+  end
+
+  // activity of that adder output, so a case can tell when a transform runs
+  logic [WordW-1:0] bfly_value_q;
+  always @(posedge clk) begin
+    if (WordW'(dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value) != bfly_value_q) begin
+      bfly_changes++;
+    end
+    bfly_value_q <= WordW'(dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value);
+  end
+
+  // one last-stage adder output of the second column is held wrong
+  always @(negedge clk) begin
+    if (bfly_force_cycles != 0) begin
+      force dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[3] = 1'b1;
+      force dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[4] = 1'b0;
+      bfly_force_cycles--;
+      if (bfly_force_cycles == 0) begin
+        release dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[3];
+        release dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[4];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cycle count, watchdog and end of test
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= timeout_cycles) begin
+      fail($sformatf("watchdog fired after %0d cycles", cycle));
+      finish_test();
+    end
+  end
+
+  initial begin
+    string seed;
+    cycle = 0;
+    if ($value$plusargs("verilator+seed+%s", seed)) $display("seed %s", seed);
+    wait (test_done);
+    repeat (4) @(posedge clk);
+    finish_test();
+  end
+
+  function automatic void finish_test();
+    $display("[%0d] %0d cycles, %0d errors", cycle, cycle, errors);
+    if (errors == 0) $display("TB RESULT: PASS");
+    else $display("TB RESULT: FAIL (%0d errors)", errors);
+    $finish;
+  endfunction
+
+  // ===========================================================================
+  // Port invariants
+  // ===========================================================================
+
+  // nothing is presented or accepted inside the internal reset
+  always @(posedge clk) begin
+    if (powered && in_reset) begin
+      for (int p = 0; p < AxiPorts; p++) begin
+        if (axi_req[p].ar_valid || axi_req[p].aw_valid || axi_req[p].w_valid
+            || axi_req[p].r_ready || axi_req[p].b_ready) begin
+          fail($sformatf("port %0d drives a valid or ready inside reset", p));
+        end
+      end
+      if (apb_rsp.pready) fail("PREADY high inside reset");
+      if (irq) fail("irq_o high inside reset");
+    end
+  end
+
+  // interrupt needs an enabled cause
+  // irq_o is registered, so it may stay high for a few cycles after the enable is cleared.
+  logic [2:0] irq_enable_zero;
+  always @(posedge clk) begin
+    irq_enable_zero <= {irq_enable_zero[1:0], irq_enable_seen == '0};
+    if (powered && !in_reset && irq && irq_enable_zero == 3'b111) fail("irq_o high with IRQ_ENABLE zero");
+  end
+
+endmodule

@@ -1,0 +1,772 @@
+// =============================================================================
+// vz_tb_host.sv : host model running the case script over APB
+// =============================================================================
+
+module vz_tb_host
+  import vz_pkg::*;
+  import vz_tb_pkg::*;
+(
+  input  logic     clk_i,
+  input  logic     in_reset_i,
+  output logic     rst_no,
+  output apb_req_t apb_req_o,
+  input  apb_rsp_t apb_rsp_i,
+  input  logic     irq_i
+);
+
+  localparam int unsigned ApbWaitLimit = 64;
+  localparam int unsigned PollGap      = 16;
+  localparam int unsigned FaultWait    = 4000;
+
+  localparam logic [15:0] RegStatus     = 16'h008;
+  localparam logic [15:0] RegIrqStatus  = 16'h020;
+  localparam logic [15:0] RegIrqEnable  = 16'h024;
+  localparam logic [15:0] RegFaultCount = 16'h040;
+  localparam logic [15:0] RegFaultPop   = 16'h044;
+  localparam logic [15:0] RegFaultRec0  = 16'h048;
+  localparam logic [15:0] QueueBase     = 16'h100;
+  localparam logic [15:0] QueueStride   = 16'h040;
+  localparam logic [15:0] QCrSizeLog    = 16'h01C;
+  localparam logic [15:0] QCrHead       = 16'h020;
+  localparam logic [15:0] QCrTail       = 16'h024;
+
+  clocking cb @(posedge clk_i);
+    default input #1step output #0;
+    input  apb_rsp_i;
+    input  irq_i;
+    input  in_reset_i;
+    output apb_req_o;
+  endclocking
+
+  // software view of the completion rings
+  int unsigned cr_head[NumQueues];
+  int unsigned cpl_taken[NumQueues];
+  logic [31:0] irq_enable;
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit slverr, output int unsigned waits);
+    apb_req_t req = '0;
+    req.psel   = 1'b1;
+    req.pwrite = write;
+    req.paddr  = addr;
+    req.pwdata = wdata;
+    req.pstrb  = 4'hF;
+    @(cb);
+    cb.apb_req_o <= req;
+    req.penable = 1'b1;
+    @(cb);
+    cb.apb_req_o <= req;
+    waits = 0;
+    forever begin
+      @(cb);
+      if (cb.apb_rsp_i.pready) break;
+      waits++;
+      if (waits == ApbWaitLimit) begin
+        fail($sformatf("APB %s of %h never completed", write ? "write" : "read", addr));
+        break;
+      end
+    end
+    rdata  = cb.apb_rsp_i.prdata;
+    slverr = cb.apb_rsp_i.pslverr;
+    cb.apb_req_o <= '0;
+  endtask
+
+  task automatic apb_checked(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                             output logic [31:0] rdata, input bit expect_err = 1'b0);
+    bit          slverr;
+    int unsigned waits;
+    apb(write, addr, wdata, rdata, slverr, waits);
+    if (waits != 0) fail($sformatf("APB access to %h took %0d wait states", addr, waits));
+    if (slverr != expect_err) begin
+      fail($sformatf("APB %s of %h gave PSLVERR %0d", write ? "write" : "read", addr, slverr));
+    end
+    if (write) note_write(addr, wdata);
+  endtask
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    logic [31:0] unused;
+    apb_checked(1'b1, addr, data, unused);
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    apb_checked(1'b0, addr, '0, data);
+  endtask
+
+  // registers whose writes the host model follows
+  function automatic void note_write(logic [15:0] addr, logic [31:0] data);
+    if (addr == RegIrqEnable) irq_enable = data;
+    if (addr >= QueueBase && int'(addr) < int'(QueueBase) + int'(QueueStride) * NumQueues) begin
+      int unsigned queue = int'(16'(16'(addr - QueueBase) / QueueStride));
+      logic [15:0] offset = 16'(addr - QueueBase) % QueueStride;
+      if (offset == QCrSizeLog) cr_head[queue] = 0;
+      if (offset == QCrHead) cr_head[queue] = int'(data[15:0]);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  // assert mid-cycle, release mid-cycle, return at the first edge after release
+  task automatic reset_pulse(int unsigned hold);
+    @(negedge clk_i);
+    rst_no = 1'b0;
+    clear_software_state();
+    repeat (hold) @(negedge clk_i);
+    rst_no = 1'b1;
+    @(cb);
+  endtask
+
+  function automatic void clear_software_state();
+    irq_enable = '0;
+    cpl_writes.delete();
+    held_b.delete();
+    cpl_written.delete();
+    cpl_acked.delete();
+    r_seen.delete();
+    ar_taken.delete();
+    aw_seen.delete();
+    aw_count.delete();
+    b_done.delete();
+    for (int q = 0; q < NumQueues; q++) begin
+      cr_head[q] = 0;
+      cpl_taken[q] = 0;
+      cpl_pending[q] = 1'b0;
+    end
+  endfunction
+
+  task automatic read_in_reset(int unsigned hold, logic [15:0] addr, logic [31:0] value,
+                               logic [31:0] mask);
+    logic [31:0] data;
+    bit          slverr;
+    int unsigned waits;
+    @(negedge clk_i);
+    rst_no = 1'b0;
+    clear_software_state();
+    fork
+      apb(1'b0, addr, '0, data, slverr, waits);
+      begin
+        repeat (hold) @(negedge clk_i);
+        rst_no = 1'b1;
+      end
+    join
+    if (waits == 0) fail("APB read started inside reset completed without wait states");
+    if (slverr || (data & mask) != value) begin
+      fail($sformatf("APB read of %h across reset gave %h (PSLVERR %0d), expected %h", addr, data,
+                     slverr, value));
+    end
+  endtask
+
+  // ===========================================================================
+  // Completions and fault records
+  // ===========================================================================
+
+  function automatic bit completions_done();
+    for (int q = 0; q < NumQueues; q++) begin
+      if (cpl_taken[q] < cpl_exp[q].size()) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic take_completions(int unsigned queue);
+    logic [31:0] tail;
+    ring_t       ring;
+    bit          found = 1'b0;
+    foreach (cpl_rings[i]) begin
+      if (cpl_rings[i].queue == queue) begin
+        ring  = cpl_rings[i];
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("queue %0d has completions but no ring", queue));
+      return;
+    end
+    reg_read(QueueBase + QueueStride * 16'(queue) + QCrTail, tail);
+    if (cr_head[queue] == int'(tail[15:0])) return;
+    while (cr_head[queue] != int'(tail[15:0])) begin
+      addr_t    addr = ring.base + addr_t'(64 * int'(cr_head[queue] % (32'd1 << ring.size_log)));
+      beat_t    rec = mem_read(addr);
+      int unsigned key;
+      if (cpl_taken[queue] >= cpl_exp[queue].size()) begin
+        fail($sformatf("queue %0d: unexpected completion %s", queue, cpl_text(rec)));
+      end else begin
+        cpl_exp_t expected = cpl_exp[queue][cpl_taken[queue]];
+        if ((rec & expected.mask) != (expected.data & expected.mask)) begin
+          fail($sformatf("queue %0d completion %0d: seen %s; expected %s", queue,
+                         cpl_taken[queue], cpl_text(rec), cpl_text(expected.data)));
+          for (int w = 0; w < BeatWords; w++) begin
+            if ((rec[32*w +: 32] & expected.mask[32*w +: 32])
+                != (expected.data[32*w +: 32] & expected.mask[32*w +: 32])) begin
+              $display("    word %0d seen %h expected %h mask %h", w, rec[32*w +: 32],
+                       expected.data[32*w +: 32], expected.mask[32*w +: 32]);
+            end
+          end
+        end
+      end
+      key = (queue << 16) | int'(rec[47:32]);
+      if (!cpl_writes.exists(key) || cpl_writes[key] != 1) begin
+        fail($sformatf("queue %0d ring index %0d: completion entry written %0d times", queue,
+                       rec[47:32], cpl_writes.exists(key) ? cpl_writes[key] : 0));
+      end
+      $display("[%0d] queue %0d completion: %s", cycle, queue, cpl_text(rec));
+      cpl_taken[queue]++;
+      cr_head[queue] = (cr_head[queue] + 1) & 32'hFFFF;
+    end
+    reg_write(QueueBase + QueueStride * 16'(queue) + QCrHead, 32'(cr_head[queue]));
+  endtask
+
+  task automatic run_completions();
+    logic [31:0] status;
+    bit          first = 1'b1;
+    while (!completions_done()) begin
+      if (!first) begin
+        if (irq_mode) begin
+          while (!cb.irq_i) @(cb);
+          reg_read(RegIrqStatus, status);
+          reg_write(RegIrqStatus, status & 32'h0000_FFFF);
+        end else begin
+          repeat (PollGap) @(cb);
+        end
+      end
+      first = 1'b0;
+      for (int q = 0; q < NumQueues; q++) begin
+        if (cpl_taken[q] < cpl_exp[q].size()) take_completions(q);
+      end
+    end
+
+    // the last records may have been swept before their interrupt was taken
+    if (irq_mode) begin
+      reg_read(RegIrqStatus, status);
+      reg_write(RegIrqStatus, status & 32'h0000_FFFF);
+    end
+  endtask
+
+  task automatic pop_faults();
+    logic [31:0] count;
+    reg_read(RegFaultCount, count);
+    repeat (int'(count[5:0])) begin
+      fault_t      rec;
+      logic [31:0] word;
+      bit          matched = 1'b0;
+      for (int w = 0; w < 5; w++) begin
+        reg_read(RegFaultRec0 + 16'(4 * w), word);
+        rec[32*w +: 32] = word;
+      end
+      foreach (fault_exp[i]) begin
+        if (!fault_exp[i].matched && (rec & fault_exp[i].mask) == (fault_exp[i].data & fault_exp[i].mask)) begin
+          fault_exp[i].matched = 1'b1;
+          matched = 1'b1;
+          break;
+        end
+      end
+      if (!matched) fail($sformatf("unexpected fault record: %s", fault_text(rec)));
+      else $display("[%0d] fault record: %s", cycle, fault_text(rec));
+      reg_write(RegFaultPop, 32'h0);
+    end
+  endtask
+
+  task automatic faults_done();
+    int unsigned waited = 0;
+    bit          pending;
+    forever begin
+      pending = 1'b0;
+      foreach (fault_exp[i]) pending |= !fault_exp[i].matched;
+      if (!pending || waited >= FaultWait) break;
+      repeat (PollGap) @(cb);
+      waited += PollGap;
+      pop_faults();
+    end
+    foreach (fault_exp[i]) begin
+      if (!fault_exp[i].matched) begin
+        fail($sformatf("fault record never seen: %s", fault_text(fault_exp[i].data)));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Timing, abort and fault-injection helpers
+  // ===========================================================================
+
+  task automatic wait_cpl_written(int unsigned queue, int unsigned ring);
+    while (!cpl_written.exists((queue << 16) | ring)) @(cb);
+  endtask
+
+  // throughput of one job beside other traffic against the same job alone
+  function automatic void check_rate(int unsigned solo, int unsigned shared, int unsigned min_pct,
+                                     longint unsigned work);
+    real solo_rate;
+    real shared_rate;
+    if (!spans.exists(solo) || !spans.exists(shared) || spans[solo] == 0 || spans[shared] == 0) begin
+      fail("rate check without both spans");
+      return;
+    end
+    solo_rate   = real'(work) / real'(spans[solo]);
+    shared_rate = real'(work) / real'(spans[shared]);
+    $display("[%0d] RATE alone: %0d cycles, %0.2f butterflies per cycle", cycle, spans[solo],
+             solo_rate);
+    $display("[%0d] RATE shared: %0d cycles, %0.2f butterflies per cycle, %0.1f%% of alone (target %0d%%)",
+             cycle, spans[shared], shared_rate, 100.0 * shared_rate / solo_rate, min_pct);
+    if (100.0 * shared_rate < real'(min_pct) * solo_rate) begin
+      fail($sformatf("shared rate %0.1f%% of the rate alone, below %0d%%",
+                     100.0 * shared_rate / solo_rate, min_pct));
+    end
+  endfunction
+
+  // no new AR or AW of the job later than the bound after its error, and
+  // no W beat with data presented after that
+  function automatic void check_abort(int unsigned index);
+    watch_t w = watches[index];
+    if (!w.used || !w.err_seen) begin
+      fail($sformatf("watch %0d saw no error, so the abort bound was not measured", index));
+      return;
+    end
+    if (w.late_seen) begin
+      $display("[%0d] ABORT watch %0d: last new AR or AW %0d cycles after the error (bound %0d)",
+               cycle, index, w.last_new - w.err_cycle, AbortBound);
+    end else if (w.any_seen) begin
+      $display("[%0d] ABORT watch %0d: last new AR or AW %0d cycles before the error (bound %0d)",
+               cycle, index, w.err_cycle - w.last_any, AbortBound);
+    end else begin
+      $display("[%0d] ABORT watch %0d: no AR or AW of the job seen", cycle, index);
+    end
+    $display("[%0d] ABORT watch %0d: %0d error beats; before the error %0d AR and %0d AW taken, after it %0d AR, %0d AW and %0d W beats with WSTRB zero",
+             cycle, index, w.err_beats, w.all_ar - w.done_ar, w.all_aw - w.done_aw, w.done_ar,
+             w.done_aw, w.zero_w);
+    if (w.late_seen && w.last_new > w.err_cycle + longint'(AbortBound)) begin
+      fail($sformatf("watch %0d: new AR or AW %0d cycles after the error", index,
+                     w.last_new - w.err_cycle));
+    end
+    if (w.late_w != 0) begin
+      fail($sformatf("watch %0d: %0d W beats with data presented past the abort bound", index,
+                     w.late_w));
+    end
+  endfunction
+
+  function automatic void show_traffic(int unsigned index, bit need_both);
+    watch_t          w = watches[index];
+    longint unsigned span = cycle - w.snap_cycle;
+    longint unsigned rd = w.rd_beats - w.snap_rd;
+    longint unsigned wr = w.wr_beats - w.snap_wr;
+    if (span == 0) span = 1;
+    $display("[%0d] TRAFFIC watch %0d over %0d cycles: %0d read beats (%0.1f B/cycle), %0d write beats (%0.1f B/cycle)",
+             cycle, index, span, rd, 64.0 * real'(rd) / real'(span), wr,
+             64.0 * real'(wr) / real'(span));
+    if (wr == 0 || (need_both && rd == 0)) fail($sformatf("watch %0d had no traffic beside the job", index));
+  endfunction
+
+  // every burst in [low, high) taken exactly once, count bursts in all
+  function automatic void check_write_once(addr_t low, addr_t high, int unsigned count);
+    int unsigned seen = 0;
+    foreach (aw_count[addr]) begin
+      if (addr < low || addr >= high) continue;
+      seen++;
+      if (aw_count[addr] != 1) fail($sformatf("burst at %h written %0d times", addr, aw_count[addr]));
+    end
+    if (seen != count) fail($sformatf("%0d bursts written in %h..%h, expected %0d", seen, low, high, count));
+    else $display("[%0d] %0d bursts in %h..%h each written once", cycle, seen, low, high);
+  endfunction
+
+  // region-relative word of the region at page, flipped by mask
+  task automatic poke_spad(int unsigned page, logic [RelAddrW-1:0] rel, logic [CodeW-1:0] mask);
+    int unsigned row = page * PageRows + int'(rel[RelAddrW-1:7]);
+    int unsigned bank = int'(vz_skew_bank(rel));
+    spad_poke = '{valid: 1'b1, bank: bank, row: row, mask: mask};
+    while (spad_poke.valid) @(cb);
+    $display("[%0d] scratchpad word %0d of page %0d (bank %0d row %0d) flipped by %h", cycle, rel,
+             page, bank, row, mask);
+  endtask
+
+  // ===========================================================================
+  // End of test
+  // ===========================================================================
+
+  task automatic compare_memory();
+    int unsigned shown = 0;
+    int unsigned bad = 0;
+    foreach (exp_mem[key]) begin
+      beat_t seen = mem.exists(key) ? mem[key] : '0;
+      beat_t mask = exp_mask[key];
+      if ((seen & mask) != (exp_mem[key] & mask)) begin
+        bad++;
+        if (shown < 8) begin
+          for (int w = 0; w < BeatWords; w++) begin
+            if ((seen[32*w +: 32] & mask[32*w +: 32]) != (exp_mem[key][32*w +: 32] & mask[32*w +: 32])) begin
+              $display("    memory %h word %0d seen %h expected %h", {key, 6'b0}, w,
+                       seen[32*w +: 32], exp_mem[key][32*w +: 32]);
+              shown++;
+              break;
+            end
+          end
+        end
+      end
+    end
+    if (bad != 0) fail($sformatf("%0d of %0d compared beats differ from the model", bad, exp_mem.size()));
+    else $display("[%0d] memory: %0d beats match the model", cycle, exp_mem.size());
+  endtask
+
+  // ===========================================================================
+  // Script interpreter
+  // ===========================================================================
+
+  task automatic run_script(string path);
+    int          fd;
+    string       line;
+    string       word;
+    int unsigned lineno = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    while (!$feof(fd)) begin
+      if ($fgets(line, fd) == 0) break;
+      lineno++;
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", word));
+      if (word == "end") break;
+      run_line(word, line);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic run_line(string word, string line);
+    string           cmd;
+    logic [63:0]     a;
+    logic [63:0]     b;
+    logic [63:0]     c;
+    logic [63:0]     d;
+    logic [63:0]     e;
+    logic [31:0]     data;
+    beat_t           beat_data;
+    beat_t           beat_mask;
+    fault_t          fault_data;
+    fault_t          fault_mask;
+    int unsigned     polls;
+    case (word)
+      "timeout": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        timeout_cycles = a;
+      end
+      "rlat": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        rlat_min = int'(a);
+        rlat_max = int'(b);
+      end
+      "blat": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        blat_min = int'(a);
+        blat_max = int'(b);
+      end
+      "bp": begin
+        void'($sscanf(line, "%s %h %h %h %h %h", cmd, a, b, c, d, e));
+        bp_ar = int'(a);
+        bp_r  = int'(b);
+        bp_aw = int'(c);
+        bp_w  = int'(d);
+        bp_b  = int'(e);
+      end
+      "irq": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        irq_mode = a[0];
+      end
+      "wrange": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        write_ranges.push_back('{low: addr_t'(a), high: addr_t'(b)});
+      end
+      "crring": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        cpl_rings.push_back('{queue: int'(a), base: addr_t'(b), size_log: int'(c)});
+      end
+      "store": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        store_q[addr_t'(a)] = b[31:0];
+      end
+      "cplexp": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, beat_data, beat_mask));
+        cpl_exp[a[3:0]].push_back('{data: beat_data, mask: beat_mask});
+      end
+      "faultexp": begin
+        void'($sscanf(line, "%s %h %h", cmd, fault_data, fault_mask));
+        fault_exp.push_back('{data: fault_data, mask: fault_mask, matched: 1'b0});
+      end
+      "flip": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        injects.push_back('{kind: InjFlip, addr: addr_t'(a), addr_high: '0, word: int'(b), bitpos: int'(c),
+                            count: int'(d), resp: AxiRespOkay, fired: 0, cycles: 0, release_at: 0});
+      end
+      "bhold", "awhold": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        injects.push_back('{kind: word == "bhold" ? InjBHold : InjAwHold, addr: addr_t'(a),
+                            addr_high: '0, word: 0, bitpos: 0, count: int'(c), resp: AxiRespOkay, fired: 0,
+                            cycles: int'(b), release_at: 0});
+      end
+      "rerr_range": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        injects.push_back('{kind: InjReadErr, addr: addr_t'(a), addr_high: addr_t'(b), word: 0,
+                            bitpos: 0, count: int'(d), resp: c[1:0], fired: 0, cycles: 0,
+                            release_at: 0});
+      end
+      "readyhold": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        injects.push_back('{kind: InjReadyHold, addr: addr_t'(a), addr_high: '0, word: 0,
+                            bitpos: 0, count: int'(c), resp: AxiRespOkay, fired: 0,
+                            cycles: int'(b), release_at: 0});
+      end
+      "bhold_cpl": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        injects.push_back('{kind: InjBHoldCpl, addr: addr_t'(a), addr_high: '0, word: int'(b),
+                            bitpos: int'(c), count: 1, resp: AxiRespOkay, fired: 0,
+                            cycles: int'(d), release_at: 0});
+      end
+      "wait_held": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        while (!held_b.exists(addr_t'(a)) || held_b[addr_t'(a)] == 0) @(cb);
+        $display("[%0d] B of the burst at %h is held", cycle, a);
+      end
+      "bheld": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (!held_b.exists(addr_t'(a)) || held_b[addr_t'(a)] == 0) begin
+          fail($sformatf("no held B of the burst at %h is pending", a));
+        end
+      end
+      "rerr", "berr": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        injects.push_back('{kind: word == "rerr" ? InjReadErr : InjWriteErr, addr: addr_t'(a),
+                            addr_high: '0, word: 0, bitpos: 0, count: int'(c), resp: b[1:0], fired: 0, cycles: 0,
+                            release_at: 0});
+      end
+      "wr": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        reg_write(a[15:0], b[31:0]);
+      end
+      "wre": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        apb_checked(1'b1, a[15:0], b[31:0], data, 1'b1);
+      end
+      "rd": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        reg_read(a[15:0], data);
+        if ((data & c[31:0]) != b[31:0]) begin
+          fail($sformatf("register %h reads %h, expected %h under mask %h", a[15:0], data,
+                         b[31:0], c[31:0]));
+        end
+      end
+      "rde": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        apb_checked(1'b0, a[15:0], '0, data, 1'b1);
+        if (data != '0) fail($sformatf("unmapped read of %h returned %h", a[15:0], data));
+      end
+      "poll": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        polls = 0;
+        forever begin
+          reg_read(a[15:0], data);
+          if ((data & c[31:0]) == b[31:0]) break;
+          polls++;
+          repeat (PollGap) @(cb);
+        end
+        $display("[%0d] register %h reached %h", cycle, a[15:0], data);
+      end
+      "pollt": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        polls = 0;
+        forever begin
+          reg_read(a[15:0], data);
+          if ((data & c[31:0]) == b[31:0]) break;
+          polls += PollGap + 3;
+          if (polls > int'(d)) begin
+            fail($sformatf("register %h reads %h, expected %h under mask %h within %0d cycles",
+                           a[15:0], data, b[31:0], c[31:0], d));
+            break;
+          end
+          repeat (PollGap) @(cb);
+        end
+      end
+      "idle": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        repeat (int'(a)) @(cb);
+      end
+      "mark": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        marks[int'(a)] = cycle;
+      end
+      "doorbell": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        reg_write(QueueBase + QueueStride * a[15:0] + 16'h010, b[31:0]);
+        marks[int'(c)] = cycle;
+        $display("[%0d] doorbell of queue %0d at tail %0d", cycle, a, b);
+      end
+      "span": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        wait_cpl_written(int'(b), int'(c));
+        spans[int'(a)] = cpl_written[(int'(b) << 16) | int'(c)] - marks[int'(a)];
+        $display("[%0d] queue %0d ring index %0d: %0d cycles from doorbell to completion record",
+                 cycle, b, c, spans[int'(a)]);
+        if (ar_taken.exists(addr_t'(d)) && ar_taken[addr_t'(d)] >= marks[int'(a)]) begin
+          $display("[%0d]   descriptor read taken %0d cycles after the doorbell", cycle,
+                   ar_taken[addr_t'(d)] - marks[int'(a)]);
+        end
+      end
+      "rate": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        check_rate(int'(a), int'(b), int'(c), d);
+      end
+      "wait_aw": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        while (!aw_seen.exists(addr_t'(a))) @(cb);
+        $display("[%0d] AW at %h presented in cycle %0d", cycle, a, aw_seen[addr_t'(a)]);
+      end
+      "wait_r": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        while (!r_seen.exists(addr_t'(a))) @(cb);
+        $display("[%0d] R beat at %h taken in cycle %0d", cycle, a, r_seen[addr_t'(a)]);
+      end
+      "wait_bdone": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        while (!b_done.exists(addr_t'(a)) || b_done[addr_t'(a)] < int'(b)) @(cb);
+        $display("[%0d] %0d B responses of the burst at %h taken", cycle, b, a);
+      end
+      "wait_cpl": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        while (!cpl_acked.exists((int'(a) << 16) | int'(b))) @(cb);
+        $display("[%0d] queue %0d ring index %0d: completion record acknowledged", cycle, a, b);
+      end
+      "wait_err": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        while (!watches[int'(a)].err_seen) @(cb);
+      end
+      "wait_bfly": begin
+        longint unsigned start = bfly_changes;
+        while (bfly_changes == start) @(cb);
+        $display("[%0d] butterfly %0d output moves", cycle, ForcedBfly);
+      end
+      "force_bfly": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (b < 64'(NumWatches)) watch_error(int'(b), "butterfly output forced");
+        bfly_force_cycles = int'(a);
+        while (bfly_force_cycles != 0) @(cb);
+        $display("[%0d] butterfly %0d output forced for %0d cycles", cycle, ForcedBfly, a);
+      end
+      "spad_flip": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        poke_spad(int'(a), b[RelAddrW-1:0], c[CodeW-1:0]);
+      end
+      "seed_flip": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        seed_poke = '{valid: 1'b1, bank: 0, row: int'(a), mask: b[CodeW-1:0]};
+        while (seed_poke.valid) @(cb);
+        $display("[%0d] seed table word %0d flipped by %h", cycle, a, b[CodeW-1:0]);
+      end
+      "watch": begin
+        void'($sscanf(line, "%s %h %h %h %h %h", cmd, a, b, c, d, e));
+        watches[int'(a)] = '{used: 1'b1, rd_low: addr_t'(b), rd_high: addr_t'(c),
+                             wr_low: addr_t'(d), wr_high: addr_t'(e), default: '0};
+      end
+      "abort_check": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        check_abort(int'(a));
+      end
+      "watch_snap": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        watches[int'(a)].snap_rd    = watches[int'(a)].rd_beats;
+        watches[int'(a)].snap_wr    = watches[int'(a)].wr_beats;
+        watches[int'(a)].snap_cycle = cycle;
+      end
+      "watch_show": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        show_traffic(int'(a), b != 0);
+      end
+      "write_once": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        check_write_once(addr_t'(a), addr_t'(b), int'(c));
+      end
+      "expect_bursts": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (bursts_checked < a) begin
+          fail($sformatf("only %0d bursts checked against the 4 KiB rule, expected at least %0d",
+                         bursts_checked, a));
+        end else begin
+          $display("[%0d] %0d bursts checked against the 4 KiB rule (at least %0d expected)", cycle,
+                   bursts_checked, a);
+        end
+      end
+      "rdge": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        reg_read(a[15:0], data);
+        if ((data & c[31:0]) < b[31:0]) begin
+          fail($sformatf("register %h reads %h, expected at least %h under mask %h", a[15:0],
+                         data, b[31:0], c[31:0]));
+        end else begin
+          $display("[%0d] register %h reads %h", cycle, a[15:0], data);
+        end
+      end
+      "cpl": run_completions();
+      "faults": pop_faults();
+      "faults_done": faults_done();
+      "irq_low": begin
+        repeat (3) @(cb);
+        if (cb.irq_i) fail("irq_o still high after every enabled cause was cleared");
+      end
+      "reset_reads": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        while (reads_outstanding() < int'(a)) @(cb);
+        $display("[%0d] reset with %0d reads outstanding", cycle, reads_outstanding());
+        reset_pulse(int'(b));
+      end
+      "reset": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        reset_pulse(int'(a));
+      end
+      "wr_first": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!cb.in_reset_i) fail("wr_first issued outside reset");
+        reg_write(a[15:0], b[31:0]);
+      end
+      "rd_in_reset": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        read_in_reset(int'(a), b[15:0], c[31:0], d[31:0]);
+      end
+      default: fail($sformatf("unknown script command: %s", line));
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string dir;
+
+    // The design runs a few cycles from its random state unobserved before the
+    // reset falls, so every asynchronously reset flop sees an edge.
+    $assertoff(0, tb_vz_top.dut);
+    rst_no    = 1'b1;
+    apb_req_o = '0;
+    clear_software_state();
+    if (!$value$plusargs("case=%s", dir)) begin
+      fail("no +case=<folder> given");
+      test_done = 1'b1;
+    end else begin
+      $readmemh({dir, "/mem_init.hex"}, mem);
+      $readmemh({dir, "/mem_expect.hex"}, exp_mem);
+      $readmemh({dir, "/mem_mask.hex"}, exp_mask);
+      if (mem.size() == 0) fail("empty memory image");
+      repeat (3) @(negedge clk_i);
+      rst_no  = 1'b0;
+      powered = 1'b1;
+      $asserton(0, tb_vz_top.dut);
+      repeat (4) @(negedge clk_i);
+      rst_no = 1'b1;
+      @(cb);
+      run_script({dir, "/script.txt"});
+      compare_memory();
+      test_done = 1'b1;
+    end
+  end
+
+endmodule

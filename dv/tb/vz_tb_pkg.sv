@@ -1,0 +1,458 @@
+// =============================================================================
+// vz_tb_pkg.sv : shared state of the top-level testbench
+// =============================================================================
+
+package vz_tb_pkg;
+
+  import vz_pkg::*;
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+
+  localparam int unsigned BeatAddrW = AxiAddrW - 6;
+  localparam int unsigned FaultW    = 5 * WordW;
+  localparam int unsigned MaxShown  = 40;
+  localparam int unsigned MaxErrors = 500;
+
+  typedef logic [AxiDataW-1:0]  beat_t;
+  typedef logic [BeatAddrW-1:0] beat_addr_t;
+  typedef logic [AxiAddrW-1:0]  addr_t;
+  typedef logic [FaultW-1:0]    fault_t;
+
+  typedef enum int {
+    InjFlip,
+    InjReadErr,
+    InjWriteErr,
+    InjBHold,
+    InjAwHold,
+    InjReadyHold,
+    InjBHoldCpl
+  } inj_kind_e;
+
+  // addr_high is zero for one address, else the end of a range of beats
+  typedef struct {
+    inj_kind_e   kind;
+    addr_t       addr;
+    addr_t       addr_high;
+    int unsigned word;
+    int unsigned bitpos;
+    int unsigned count;
+    logic [1:0]  resp;
+    int unsigned fired;
+    int unsigned cycles;
+    longint unsigned release_at;
+  } inject_t;
+
+  typedef struct {
+    addr_t low;
+    addr_t high;
+  } range_t;
+
+  typedef struct {
+    int unsigned queue;
+    addr_t       base;
+    int unsigned size_log;
+  } ring_t;
+
+  typedef struct {
+    beat_t data;
+    beat_t mask;
+  } cpl_exp_t;
+
+  typedef struct {
+    fault_t data;
+    fault_t mask;
+    bit     matched;
+  } fault_exp_t;
+
+  // traffic and abort timing of one job, by its read and write ranges
+  typedef struct {
+    bit              used;
+    addr_t           rd_low;
+    addr_t           rd_high;
+    addr_t           wr_low;
+    addr_t           wr_high;
+    bit              err_seen;
+    longint unsigned err_cycle;
+    int unsigned     err_beats;
+    bit              any_seen;
+    longint unsigned last_any;
+    bit              late_seen;
+    longint unsigned last_new;
+    int unsigned     late_w;
+    int unsigned     all_ar;
+    int unsigned     all_aw;
+    int unsigned     done_ar;
+    int unsigned     done_aw;
+    int unsigned     zero_w;
+    longint unsigned rd_beats;
+    longint unsigned wr_beats;
+    longint unsigned snap_rd;
+    longint unsigned snap_wr;
+    longint unsigned snap_cycle;
+  } watch_t;
+
+  // scratchpad or seed-table word poked between clock edges
+  typedef struct {
+    bit              valid;
+    int unsigned     bank;
+    int unsigned     row;
+    logic [CodeW-1:0] mask;
+  } poke_t;
+
+  // ===========================================================================
+  // Card memory and the expected image
+  // ===========================================================================
+
+  beat_t mem      [beat_addr_t];
+  beat_t exp_mem  [beat_addr_t];
+  beat_t exp_mask [beat_addr_t];
+
+  // ===========================================================================
+  // Knobs set by the case script
+  // ===========================================================================
+
+  int unsigned rlat_min   = 1;
+  int unsigned rlat_max   = 200;
+  int unsigned blat_min   = 1;
+  int unsigned blat_max   = 60;
+  int unsigned bp_ar      = 20;
+  int unsigned bp_r       = 20;
+  int unsigned bp_aw      = 20;
+  int unsigned bp_w       = 20;
+  int unsigned bp_b       = 20;
+  longint unsigned timeout_cycles = 64'd3_000_000;
+
+  // ===========================================================================
+  // Declarations from the model
+  // ===========================================================================
+
+  localparam int unsigned NumWatches = 4;
+  localparam int unsigned AbortBound = 64;
+  localparam int unsigned ForcedBfly = 5;
+
+  inject_t     injects[$];
+  range_t      write_ranges[$];
+  ring_t       cpl_rings[$];
+  logic [31:0] store_q[addr_t];
+  cpl_exp_t    cpl_exp[NumQueues][$];
+  fault_exp_t  fault_exp[$];
+
+  // ===========================================================================
+  // Run-time state
+  // ===========================================================================
+
+  int unsigned     errors = 0;
+  longint unsigned cycle = 0;
+  int unsigned     port_reads[AxiPorts];
+  int unsigned     cpl_writes[int unsigned];
+  bit              cpl_pending[NumQueues];
+  int unsigned     cpl_pending_ring[NumQueues];
+  int unsigned     held_b[addr_t];
+  bit              irq_mode = 1'b0;
+
+  // events the script can wait for or time
+  longint unsigned marks[int unsigned];
+  longint unsigned spans[int unsigned];
+  longint unsigned cpl_written[int unsigned];
+  longint unsigned cpl_acked[int unsigned];
+  longint unsigned r_seen[addr_t];
+  longint unsigned ar_taken[addr_t];
+  longint unsigned aw_seen[addr_t];
+  int unsigned     aw_count[addr_t];
+  int unsigned     b_done[addr_t];
+  longint unsigned ready_hold_until = 0;
+  longint unsigned bursts_checked = 0;
+  watch_t          watches[NumWatches] = '{default: '{default: '0}};
+
+  // fault injection into the design's RAMs and butterflies
+  poke_t           spad_poke = '{default: '0};
+  poke_t           seed_poke = '{default: '0};
+  int unsigned     bfly_force_cycles = 0;
+  longint unsigned bfly_changes = 0;
+  bit              test_done = 1'b0;
+  bit              powered = 1'b0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MaxShown) $display("[%0d] ERROR: %s", cycle, msg);
+    if (errors == MaxShown) $display("[%0d] further errors not shown", cycle);
+    if (errors == MaxErrors) begin
+      $display("TB RESULT: FAIL (%0d errors, stopped)", errors);
+      $finish;
+    end
+  endfunction
+
+  function automatic int unsigned reads_outstanding();
+    int unsigned total = 0;
+    for (int p = 0; p < AxiPorts; p++) total += port_reads[p];
+    return total;
+  endfunction
+
+  // ===========================================================================
+  // Memory access
+  // ===========================================================================
+
+  function automatic beat_t mem_read(addr_t addr);
+    beat_addr_t key = addr[AxiAddrW-1:6];
+    if (mem.exists(key)) return mem[key];
+    return '0;
+  endfunction
+
+  function automatic void mem_write(addr_t addr, beat_t data, logic [AxiStrbW-1:0] strb);
+    beat_addr_t key = addr[AxiAddrW-1:6];
+    beat_t      old = mem.exists(key) ? mem[key] : '0;
+    for (int b = 0; b < AxiStrbW; b++) begin
+      if (strb[b]) old[8*b +: 8] = data[8*b +: 8];
+    end
+    mem[key] = old;
+  endfunction
+
+  // ===========================================================================
+  // Injected faults
+  // ===========================================================================
+
+  function automatic bit inject_fires(int index);
+    if (injects[index].count == 0) begin
+      injects[index].fired++;
+      return 1'b1;
+    end
+    if (injects[index].fired < injects[index].count) begin
+      injects[index].fired++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit inject_hits(int index, addr_t addr);
+    if (injects[index].addr_high == '0) return injects[index].addr == addr;
+    return addr >= injects[index].addr && addr < injects[index].addr_high;
+  endfunction
+
+  // flip and response of one R beat
+  function automatic logic [1:0] inject_read(addr_t addr, ref beat_t data);
+    logic [1:0] resp = AxiRespOkay;
+    foreach (injects[i]) begin
+      if (!inject_hits(i, {addr[AxiAddrW-1:6], 6'b0})) continue;
+      if (injects[i].kind == InjFlip && inject_fires(i)) begin
+        data[WordW*injects[i].word + injects[i].bitpos] ^= 1'b1;
+      end else if (injects[i].kind == InjReadErr && inject_fires(i)) begin
+        resp = injects[i].resp;
+      end
+    end
+    return resp;
+  endfunction
+
+  // B response of the write burst that starts at addr
+  function automatic logic [1:0] inject_write(addr_t addr);
+    logic [1:0] resp = AxiRespOkay;
+    foreach (injects[i]) begin
+      if (injects[i].kind == InjWriteErr && injects[i].addr == addr && inject_fires(i)) begin
+        resp = injects[i].resp;
+      end
+    end
+    return resp;
+  endfunction
+
+  // extra B latency of the write burst that starts at addr
+  function automatic int unsigned inject_bhold(addr_t addr);
+    foreach (injects[i]) begin
+      if (injects[i].kind == InjBHold && injects[i].addr == addr && inject_fires(i)) begin
+        return injects[i].cycles;
+      end
+    end
+    return 0;
+  endfunction
+
+  // B of the burst at addr held until a completion record is acknowledged,
+  // returns the index of the injection or -1
+  function automatic int inject_bhold_cpl(addr_t addr);
+    foreach (injects[i]) begin
+      if (injects[i].kind == InjBHoldCpl && injects[i].addr == addr && inject_fires(i)) return i;
+    end
+    return -1;
+  endfunction
+
+  // ARREADY and AWREADY of every port low for a while once the AR at addr is taken
+  function automatic void inject_ready_hold(addr_t addr);
+    foreach (injects[i]) begin
+      if (injects[i].kind == InjReadyHold && injects[i].addr == addr && inject_fires(i)) begin
+        ready_hold_until = cycle + longint'(injects[i].cycles);
+        $display("[%0d] ARREADY and AWREADY held low for %0d cycles", cycle, injects[i].cycles);
+      end
+    end
+  endfunction
+
+  // AWREADY held low from the first cycle the AW at addr is presented
+  function automatic bit inject_awhold(addr_t addr);
+    foreach (injects[i]) begin
+      if (injects[i].kind != InjAwHold || injects[i].addr != addr) continue;
+      if (injects[i].fired == 0) begin
+        injects[i].fired = 1;
+        injects[i].release_at = cycle + longint'(injects[i].cycles);
+      end
+      if (cycle < injects[i].release_at) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Write invariants
+  // ===========================================================================
+
+  function automatic bit write_allowed(addr_t low, addr_t high);
+    foreach (write_ranges[i]) begin
+      if (low >= write_ranges[i].low && high <= write_ranges[i].high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // limb words below q
+  function automatic void check_write_beat(addr_t addr, beat_t data, logic [AxiStrbW-1:0] strb);
+    addr_t burst = {addr[AxiAddrW-1:10], 10'b0};
+    if (strb == '0) return;
+    if (store_q.exists(burst)) begin
+      for (int w = 0; w < BeatWords; w++) begin
+        if (strb[4*w +: 4] != 4'b0 && data[WordW*w +: WordW] >= store_q[burst]) begin
+          fail($sformatf("stored word %0d of beat %h is %h, not below q %h", w, addr,
+                         data[WordW*w +: WordW], store_q[burst]));
+        end
+      end
+    end
+  endfunction
+
+  // queue whose completion ring holds addr, or -1
+  function automatic int cpl_queue_of(addr_t addr);
+    foreach (cpl_rings[i]) begin
+      addr_t ring_end = cpl_rings[i].base + (addr_t'(64) << cpl_rings[i].size_log);
+      if (addr >= cpl_rings[i].base && addr < ring_end) return int'(cpl_rings[i].queue);
+    end
+    return -1;
+  endfunction
+
+  // completion write: right ring, one record in flight, once acknowledged OKAY
+  function automatic void check_cpl_write(int queue, addr_t addr, beat_t data, logic [1:0] resp);
+    int unsigned ring = int'(data[WordW +: 16]);
+    int unsigned key = (queue << 16) | ring;
+    if (int'(data[WordW+16 +: QueueW]) != queue) begin
+      fail($sformatf("completion of queue %0d ring index %0d written into the ring of queue %0d at %h",
+                     data[WordW+16 +: QueueW], ring, queue, addr));
+    end
+    if (cpl_pending[queue] && cpl_pending_ring[queue] != ring) begin
+      fail($sformatf("queue %0d: completion %0d written while completion %0d is unacknowledged",
+                     queue, ring, cpl_pending_ring[queue]));
+    end
+    cpl_pending[queue] = 1'b1;
+    cpl_pending_ring[queue] = ring;
+    if (resp != AxiRespOkay) return;
+    if (!cpl_writes.exists(key)) cpl_writes[key] = 0;
+    cpl_writes[key]++;
+    if (cpl_writes[key] > 1) begin
+      fail($sformatf("completion entry of queue %0d ring index %0d written %0d times", queue, ring,
+                     cpl_writes[key]));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Job watches: traffic and the abort bound
+  // ===========================================================================
+
+  function automatic bit in_range(addr_t addr, addr_t low, addr_t high);
+    return addr >= low && addr < high;
+  endfunction
+
+  function automatic void watch_error(int unsigned index, string what);
+    if (!watches[index].used || watches[index].err_seen) return;
+    watches[index].err_seen  = 1'b1;
+    watches[index].err_cycle = cycle;
+    $display("[%0d] watch %0d: first error (%s)", cycle, index, what);
+  endfunction
+
+  // an R beat taken, with its response
+  function automatic void watch_read(addr_t addr, logic [1:0] resp);
+    for (int i = 0; i < NumWatches; i++) begin
+      if (!watches[i].used || !in_range(addr, watches[i].rd_low, watches[i].rd_high)) continue;
+      watches[i].rd_beats++;
+      if (resp != AxiRespOkay) begin
+        watches[i].err_beats++;
+        watch_error(i, $sformatf("read response %0d at %h", resp, addr));
+      end
+    end
+  endfunction
+
+  // a B taken for the burst at addr
+  function automatic void watch_bresp(addr_t addr, logic [1:0] resp);
+    for (int i = 0; i < NumWatches; i++) begin
+      if (!watches[i].used || !in_range(addr, watches[i].wr_low, watches[i].wr_high)) continue;
+      if (resp != AxiRespOkay) watch_error(i, $sformatf("write response %0d at %h", resp, addr));
+    end
+  endfunction
+
+  // an AR or AW presented for the first time in this cycle
+  function automatic void watch_new_request(string channel, int port, addr_t addr);
+    for (int i = 0; i < NumWatches; i++) begin
+      bit hit;
+      if (!watches[i].used) continue;
+      hit = channel == "AR" ? in_range(addr, watches[i].rd_low, watches[i].rd_high)
+                            : in_range(addr, watches[i].wr_low, watches[i].wr_high);
+      if (!hit) continue;
+      watches[i].any_seen = 1'b1;
+      watches[i].last_any = cycle;
+      if (!watches[i].err_seen || cycle < watches[i].err_cycle) continue;
+      watches[i].late_seen = 1'b1;
+      watches[i].last_new  = cycle;
+      $display("[%0d] watch %0d: new %s at %h on port %0d, %0d cycles after the error", cycle, i,
+               channel, addr, port, cycle - watches[i].err_cycle);
+    end
+  endfunction
+
+  // an AR or AW taken; after the error it is one presented before the error
+  // when the abort bound holds
+  function automatic void watch_handshake(string channel, addr_t addr);
+    for (int i = 0; i < NumWatches; i++) begin
+      bit hit;
+      if (!watches[i].used) continue;
+      hit = channel == "AR" ? in_range(addr, watches[i].rd_low, watches[i].rd_high)
+                            : in_range(addr, watches[i].wr_low, watches[i].wr_high);
+      if (!hit) continue;
+      if (channel == "AR") watches[i].all_ar++;
+      else watches[i].all_aw++;
+      if (!watches[i].err_seen) continue;
+      if (channel == "AR") watches[i].done_ar++;
+      else watches[i].done_aw++;
+    end
+  endfunction
+
+  // a W beat of the burst at addr, first presented in cycle shown
+  function automatic void watch_write(addr_t addr, logic [AxiStrbW-1:0] strb,
+                                      longint unsigned shown);
+    for (int i = 0; i < NumWatches; i++) begin
+      if (!watches[i].used || !in_range(addr, watches[i].wr_low, watches[i].wr_high)) continue;
+      if (strb != '0) watches[i].wr_beats++;
+      if (watches[i].err_seen && strb == '0 && shown > watches[i].err_cycle) watches[i].zero_w++;
+      if (watches[i].err_seen && strb != '0 && shown > watches[i].err_cycle + longint'(AbortBound)) begin
+        watches[i].late_w++;
+        $display("[%0d] watch %0d: W beat of the burst at %h with WSTRB %h, presented %0d cycles after the error",
+                 cycle, i, addr, strb, shown - watches[i].err_cycle);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Record decoding for messages
+  // ===========================================================================
+
+  function automatic string cpl_text(beat_t rec);
+    return $sformatf("tag %h ring %0d queue %0d status %0d attempts %0d cause %0d rule %0d unit %0d step %0d limb %0d",
+                     rec[31:0], rec[47:32], rec[51:48], rec[67:64], rec[71:68], rec[79:72],
+                     rec[87:80], rec[99:96], rec[103:100], rec[110:104]);
+  endfunction
+
+  function automatic string fault_text(fault_t rec);
+    return $sformatf("queue %0d has_job %0d cause %0d unit %0d step %0d limb %0d ring %0d attempts %0d tag %h",
+                     rec[3:0], rec[4], rec[15:8], rec[19:16], rec[23:20], rec[30:24], rec[47:32],
+                     rec[51:48], rec[95:64]);
+  endfunction
+
+endpackage

@@ -1,0 +1,96 @@
+# Vierzon-FHE
+
+Vierzon-FHE is an RNS polynomial engine for lattice homomorphic encryption
+(BFV- and CKKS-style ciphertexts), written in SystemVerilog. It executes jobs
+from 16 descriptor rings in card memory: a job loads 32-bit RNS limbs
+(N = 2^12 to 2^16, up to 60 moduli) into a private region of a 16 MiB SECDED
+scratchpad, transforms them, and stores the results with checksummed
+trailers. Every modular multiply, add and subtract is checked with a residue
+code, and every uncorrected error aborts, fences and retries the job that it
+hit, while the other queues go on.
+
+```
+            APB4                      irq_o
+             |                          ^
+   +---------v--------------------------+-------------------------------+
+   |  vz_cmd: registers, 16 rings, validation, allocator, job table,    |
+   |          dispatcher, in-order retirement, modulus table            |
+   +----+--------------+---------------+------------------+-------------+
+        | steps        | steps         | steps            | outcome
+   +----v-----+   +----v-----+   +-----v------+   +-------v--------+
+   | vz_load  |   | vz_store |   |  vz_ntt    |   | vz_integrity   |
+   | 4 x AR/R |   | 4 x AW/W/B|  | 64 bflies  |   | abort, fence,  |
+   | quads,   |   | quads,   |   | twiddles,  |   | retry, wdog,   |
+   | trailers |   | fence    |   | sum check  |   | fault records  |
+   +----+-----+   +----+-----+   +--+-----+---+   +----------------+
+        | wr           | rd         | rd  | wr
+   +----v--------------v------------v-----v-----------------------------+
+   |  vz_spad: 128 banks x 1R1W 39-bit, skew, arbiters, clear, scrub    |
+   +--------------------------------------------------------------------+
+        4 x AXI4 512-bit managers to HBM (AR/R from vz_load, AW/W/B from vz_store)
+```
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, one folder per unit, file lists `rtl/vz.f` and `rtl/<unit>/*.f` |
+| `dv/model/` | Python transaction-level reference model |
+| `dv/tb/` | top-level testbench: HBM stand-in, host model, checkers |
+| `dv/unit/` | unit testbenches (multiplier, scratchpad, NTT and others) |
+| `dv/tests/cases/` | test cases written by the project |
+| `dv/murphi/` | Murphi models of the job lifecycle protocol |
+| `dv/mutants/` | mutant table (deliberate test bugs) and its runner |
+| `doc/` | specification (`interface.rst`), protocol, review record |
+| `syn/` | elaboration checks and flow configuration |
+| `sw/vz_regs.h` | register header |
+
+## Use
+
+The test command is `make ci`, which runs `lint`, `elab`, `test` and
+`mutants` and ends with one line `ci: N passed, N failed`. CI calls it
+through `.ci/run`, which first installs the Python packages the model
+imports. `make model` runs the Murphi models (needs the Debian package
+`rumur`) and is not part of CI.
+
+## Features
+
+* 16 descriptor rings and 16 completion rings in card memory, APB4 register
+  file with the C header `sw/vz_regs.h`, level interrupt.
+* Validation of every descriptor against 14 numbered rules, first-fit region
+  allocation in 16 KiB pages with a starvation limit, 32-entry job table,
+  in-order retirement per queue, DEPENDENCY status behind failed jobs.
+* Load and store engines with four AXI4 ports each way, 64 trackers per port,
+  address quads (linear, modulo, reverse carry) after the I/O processors of
+  the PRECISION coprocessor, limb trailers with a position-weighted checksum,
+  extent, window and region checks on every burst, write fence on abort.
+* 128-bank SECDED scratchpad with a region-relative skew, whole-request
+  arbiters, clear sweep after reset and background scrub.
+* NTT unit with 64 constant-geometry butterflies in two columns, forward and
+  inverse negacyclic transforms from 2^12 to 2^16, twiddles from per-modulus
+  SECDED seed tables, residue code on every add, subtract and multiply, and
+  the sum check.
+* Checked modular multiplier (Barrett and Shoup, seven stages from 16x16
+  partial products, residue check modulo 127).
+* Integrity unit: first-error intake per unit and attempt, abort mask,
+  retry sequencer, no-progress watchdog, drain timeout with quarantine,
+  32-record fault queue and ECC and error counters.
+
+The specification is `doc/interface.rst`, with the job lifecycle protocol in
+`doc/lifecycle.rst` and the review record in `doc/design_review.rst`.
+
+## Measured results
+
+Each figure below names the make target that measured it.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| NTT butterflies per cycle, 2^16, every check on | at least 90% of 64 over 24 resident limbs | 62.1 per cycle (97.0%) over 3 resident limbs | `make test-ntt` |
+| Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
+| Read-port busy fraction, LOAD at 200-cycle latency, in-order return | | 99.9% (91% with random reordering) | `make test-load` |
+| Scratchpad longest wait for a grant | bounded | 3 cycles | `make test-spad` |
+
+## Known issues
+
+Each line below is a missing feature, a missed target or a known weakness,
+with its reason.
