@@ -42,7 +42,8 @@ list of the README.
        LOAD or STORE of another job.
      - Two constant-geometry stages per pass at 64 reads and 64 writes per
        cycle.
-     - pending: NTT throughput at 2^16 beside a LOAD and a STORE
+     - ``make test-top`` (perf:ntt_load_store), failing: the NTT keeps 53%
+       of its solo rate beside another job's LOAD and STORE (known issue)
    * - DR-3
      - high
      - Full-row VMU writes in the key inner product blocked load beats and
@@ -78,13 +79,14 @@ list of the README.
        the next job.
      - Entries are released only when every transaction has completed, and a
        drain timeout quarantines the entry.
-     - ``make model``; pending: top-level test with B withheld
+     - ``make model``, ``make test-top`` (errors:drain_timeout,
+       errors:b_withheld, lifecycle:lc7_entry_reuse)
    * - DR-8
      - medium
      - A waiting job held space while its predecessor waited on a full
        completion ring, and the starvation freeze stopped all queues.
      - WAIT_PREV jobs are admitted only after their predecessors retired.
-     - pending: top-level test with one completion ring held full
+     - ``make test-top`` (queues:ring_full_others)
    * - DR-9
      - high
      - The NTT sum check cannot see errors that cancel, and adders were not
@@ -96,8 +98,9 @@ list of the README.
      - medium
      - The watchdog counted from dispatch, so a small job queued behind a
        long NTT faulted.
-     - The watchdog counts only cycles with a running step and no progress.
-     - pending: top-level test
+     - The watchdog counts only cycles with a running step and no progress,
+       and a step waiting for its producer's next limb is not running.
+     - ``make test-top`` (queues:wdog_queued)
    * - DR-11
      - medium
      - One twiddle recurrence through a six- to eight-stage multiplier gives
@@ -109,13 +112,13 @@ list of the README.
      - An AR or AW already presented cannot be withdrawn, so the 64-cycle
        abort bound could not hold with ARREADY held low.
      - One presented AR, AW and W beat per port may complete after the abort.
-     - pending: top-level test with ARREADY and AWREADY held low
+     - ``make test-top`` (abort:ready_low)
    * - DR-13
      - medium
      - DECERR on every read of one job flooded the error path and delayed
        another job's abort.
      - First error per unit and attempt only, one event per unit per cycle.
-     - pending: top-level test
+     - ``make test-top`` (abort:decerr_flood)
 
 Second review
 =============
@@ -140,7 +143,7 @@ Each held for the plan, and each is now settled in the specification.
      - Every generated region address, with its transfer length, is checked
        against the region size before the base is added (cause REGION).
      - ``make test-load``, ``make test-store``, ``make test-top``
-       (errors:region)
+       (errors:region, errors:region_neighbour)
    * - SR-2
      - high
      - A WAIT_PREV job behind a predecessor that retired INVALID ran on
@@ -148,14 +151,14 @@ Each held for the plan, and each is now settled in the specification.
      - A failed bit per queue (QUEUE_FAILED) is set by every retirement
        other than OK and cleared only by software, and a WAIT_PREV job that
        finds it set retires DEPENDENCY.
-     - ``make test-cmd``; top-level case pending
+     - ``make test-cmd``, ``make test-top`` (queues:dependency_chain)
    * - SR-3
      - high
      - A descriptor whose region exceeds the scratchpad passed validation,
        never fitted, and froze admission for every queue.
      - Validation rule 3 rejects a region of zero slots or one larger than
        the scratchpad.
-     - ``make test-top`` (validation:rule_03, rule_03b)
+     - ``make test-top`` (validation:rule_03, rule_03b, queues:big_region)
    * - SR-4
      - medium
      - An error response to a completion-record write had no safe outcome:
@@ -163,7 +166,8 @@ Each held for the plan, and each is now settled in the specification.
        lost the result.
      - The record is rewritten up to RETRY_LIMIT, then the queue stops with
        a fault record, and CR_TAIL advances only after OKAY.
-     - ``make test-top`` (errors:cpl_write_once, cpl_write_stop)
+     - ``make test-top`` (errors:cpl_write_once, cpl_write_stop,
+       cpl_tail_okay)
    * - SR-5
      - medium
      - Limbs packed back to back with their trailers made 1 KiB bursts cross
@@ -171,12 +175,14 @@ Each held for the plan, and each is now settled in the specification.
      - Limbs start on 1 KiB boundaries (MEM_BASE aligned, index in KiB),
        trailers go as separate single-beat bursts, and the padded stride is
        4N + 1024 bytes.
-     - ``make test-top`` (4 KiB assertion in the HBM stand-in on every case)
+     - ``make test-top`` (4 KiB assertions on AR and AW in the HBM stand-in
+       on every case, transfers:packed_4k)
    * - SR-6
      - medium
      - A STORE reading aligned 64-word half rows always shared 32 banks with
        the forward NTT's reads and halved its rate.
      - The store engine reads a row as two groups of four 16-word beats split
        by bank bit 4, which run beside the NTT's groups without conflict.
-     - ``make test-spad`` (grant rates beside the NTT pattern); top-level
-       throughput case pending
+     - ``make test-spad`` (grant rates beside the NTT pattern) passes;
+       ``make test-top`` (perf:ntt_store) fails: the NTT keeps 65% of its
+       solo rate beside another job's STORE (known issue)

@@ -326,13 +326,29 @@ module vz_cmd_disp
     assign steps_done_o[j] = ((finished_q[j] & used) == used);
   end
 
+  // A started step that waits for its producer's next limb is not running,
+  // so a job queued behind another tenant's step does not count for the
+  // watchdog.
+  logic [NumJobs-1:0][MaxSteps-1:0] running_step;
+
+  for (genvar j = 0; j < NumJobs; j++) begin : g_running
+    for (genvar s = 0; s < MaxSteps; s++) begin : g_step
+      logic [StepW-1:0] prod;
+      logic             fed;
+      assign prod = info_q[j][s].producer;
+      assign fed  = !info_q[j][s].has_producer || finished_q[j][prod] ||
+                    (count_q[j][prod] > count_q[j][s]);
+      assign running_step[j][s] = started_q[j][s] && !finished_q[j][s] && fed;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q   <= '0;
       progress_q <= '0;
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
-        active_q[j] <= run_i[j] && ((started_q[j] & ~finished_q[j]) != '0);
+        active_q[j] <= run_i[j] && (running_step[j] != '0);
       end
       progress_q <= limb_job;
     end

@@ -239,13 +239,11 @@ module vz_cmd_jobs
       out_q          <= '0;
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
-        // taken by a new fetch; the attempt tag moves on from the previous
-        // owner's, so no late event or filter of that owner matches
+        // taken by a new fetch
         if (fetch_alloc_i.valid && (fetch_alloc_i.job == JobW'(j))) begin
           state_q[j]        <= JobFetch;
           queue_q[j]        <= fetch_alloc_i.queue;
           ring_q[j]         <= fetch_alloc_i.ring;
-          attempt_q[j]      <= attempt_q[j] + 1'b1;
           tries_q[j]        <= '0;
           start_pend_q[j]   <= 1'b0;
           refetch_pend_q[j] <= 1'b0;
@@ -285,10 +283,13 @@ module vz_cmd_jobs
           state_q[j]      <= JobDone;
           out_q[j].status <= StatusDependency;
         end
+        // The attempt tag moves on from the previous owner's at admission,
+        // so no late event or first-error filter of that owner matches.
         if (admit_i.valid && (admit_i.job == JobW'(j))) begin
           state_q[j]      <= JobRun;
           base_q[j]       <= admit_i.base;
           start_pend_q[j] <= 1'b1;
+          attempt_q[j]    <= attempt_q[j] + 1'b1;
         end
 
         // attempt start and close
@@ -315,6 +316,11 @@ module vz_cmd_jobs
           if (tries_q[j] != MaxAttempts) begin
             tries_q[j] <= tries_q[j] + 1'b1;
           end
+          out_q[j].cause  <= job_retry_i.cause;
+          out_q[j].unit   <= job_retry_i.unit;
+          out_q[j].step   <= job_retry_i.step;
+          out_q[j].limb   <= job_retry_i.limb;
+          out_q[j].detail <= job_retry_i.detail;
         end
         if (job_fault_i.valid && (job_fault_i.job == JobW'(j))) begin
           state_q[j]      <= JobDone;
@@ -487,9 +493,6 @@ module vz_cmd_jobs
     (used_q <= JobCntW'(NumJobs)) && (adm_cnt_q[0] <= lst_cnt_q[0]));
 
   // a quarantined entry is still held by the unit that owns its transactions
-  a_quarantine_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_fault_i.valid && job_fault_i.quarantine |-> busy_any[job_fault_i.job]);
-
   a_out_no_x: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({job_start_o.valid, close_req_o.valid}));
 

@@ -169,8 +169,6 @@ module vz_cmd_regs
   logic [SeedAddrW-1:0]   seed_addr_q;
   seed_wr_t               seed_wr_q;
   logic                   irq_q;
-  logic [5:0]             fault_count_q;
-  logic [15:0]            fault_drop_q;
   logic [ApbDataW-1:0]    prdata_q;
   queue_regs_t [NumQueues-1:0] queue_q;
   logic [NumQueues-1:0]   clear_stop_q;
@@ -347,11 +345,9 @@ module vz_cmd_regs
   // Fault record pushes
   // ===========================================================================
 
-  // a push shows as a rise of the record count or of the drop count
   logic fault_pushed;
 
-  assign fault_pushed = (integ_status_i.fault_count > fault_count_q) ||
-                        (integ_status_i.fault_overflow != fault_drop_q);
+  assign fault_pushed = integ_status_i.fault_push;
 
   // ===========================================================================
   // Global registers
@@ -380,8 +376,6 @@ module vz_cmd_regs
       seed_addr_q      <= '0;
       seed_wr_q        <= '0;
       irq_q            <= 1'b0;
-      fault_count_q    <= '0;
-      fault_drop_q     <= '0;
     end else begin
       seed_wr_q.valid <= 1'b0;
       if (wr_glob) begin
@@ -413,9 +407,7 @@ module vz_cmd_regs
                         ((retire_i.valid && retire_i.failed) ?
                          (NumQueues'(1) << retire_i.queue) : '0);
 
-      irq_q         <= |(irq_status_q & irq_enable_q);
-      fault_count_q <= integ_status_i.fault_count;
-      fault_drop_q  <= integ_status_i.fault_overflow;
+      irq_q <= |(irq_status_q & irq_enable_q);
     end
   end
 

@@ -506,6 +506,11 @@ package vz_pkg;
   typedef struct packed {
     logic                valid;
     logic [JobW-1:0]     job;
+    logic [7:0]          cause;
+    logic [3:0]          unit;
+    logic [StepW-1:0]    step;
+    logic [LimbW-1:0]    limb;
+    logic [63:0]         detail;
   } retry_t;
 
   typedef struct packed {
@@ -633,6 +638,7 @@ package vz_pkg;
     logic [31:0] retries;
     logic [5:0]  fault_count;
     logic [15:0] fault_overflow;
+    logic        fault_push;
     fault_rec_t  fault_head;
   } integ_status_t;
 

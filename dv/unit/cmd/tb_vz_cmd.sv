@@ -13,7 +13,7 @@ module tb_vz_cmd;
   (1 << ExecNtt));
   // verilog_format: off
   localparam int NumPages   = Cfg.SpadRows / PageRows;
-  localparam int Watchdog   = 3_000_000;
+  localparam int Watchdog   = 200_000;
   localparam int NumModels  = 3;
   localparam int UnitDepth  = 3;
   // verilog_format: on
@@ -553,10 +553,16 @@ module tb_vz_cmd;
 
   exp_err_t exp_err[$];
 
+  int frec_pushes;
+  int frec_pushes_q;
+
   function automatic void push_frec(input fault_rec_t r);
+    frec_pushes++;
     if (frec.size() < 32) frec.push_back(r);
     else frec_drop++;
   endfunction
+
+  always @(posedge clk) frec_pushes_q <= frec_pushes;
 
   function automatic bit overlaps(input int a, input int an, input int b, input int bn);
     return (a < b + bn) && (b < a + an);
@@ -592,8 +598,8 @@ module tb_vz_cmd;
               ));
             wait_prev_starts++;
           end
-          check(int'(job_start.attempt) != tjob[j].attempt,
-                $sformatf("entry %0d new owner keeps the old attempt tag", j));
+          check(int'(job_start.attempt) == ((tjob[j].attempt + 1) % 16),
+                $sformatf("entry %0d new owner continues the attempt tag", j));
           tjob[j]         = '{default: '0};
           tjob[j].live    = 1'b1;
           tjob[j].tag     = job_start.job_tag;
@@ -773,6 +779,7 @@ module tb_vz_cmd;
     integ_status.fault_count    = 6'(frec.size());
     integ_status.fault_overflow = 16'(frec_drop);
     integ_status.fault_head     = (frec.size() > 0) ? frec[0] : '0;
+    integ_status.fault_push     = (frec_pushes != frec_pushes_q);
   end
 
   // ===========================================================================

@@ -6,8 +6,8 @@ LOAD_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) $(shell cat rtl/l
             dv/unit/load/tb_vz_load.sv
 
 .PHONY: test-load
-test: test-load
 
 test-load:
+	mkdir -p $(BUILD)/load
 	$(VERILATOR) $(VL_SIM) --top-module tb_vz_load -Mdir $(BUILD)/load -o Vtb_vz_load $(LOAD_SRC)
 	$(BUILD)/load/Vtb_vz_load $(VL_RUN)

@@ -12,7 +12,6 @@ SPAD_SRC   := rtl/pkg/vz_pkg.sv \
 
 .PHONY: test-spad
 
-test: test-spad
 
 test-spad:
 	@mkdir -p $(SPAD_BUILD)

@@ -94,3 +94,24 @@ Each figure below names the make target that measured it.
 
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
+
+* The vector unit, the automorphism unit and the basis conversion unit are
+  not built. Their opcodes fail validation rule 6, the load engine has no
+  key-stream or constant-block context, and the key inner product target
+  (read ports busy at least 85% of cycles) is not measured.
+* NTT throughput beside transfers of another job misses the 90% target: a
+  2^13 NTT job keeps 53% of its solo rate beside a LOAD and a STORE
+  (`perf:ntt_load_store`) and 65% beside a STORE (`perf:ntt_store`), both
+  measured with `make test-top`. Whole-request arbitration in rotating
+  priority lets the load engine's multi-beat writes and the store engine's
+  reads take cycles from the NTT. Both cases stay in the suite as known
+  failures.
+* The 2^16 NTT throughput was measured over 3 resident limbs in the unit
+  testbench, not over the 24 limbs that the target names.
+* The load engine's 64-entry trackers per port and the modulus table are
+  held in flops (the load engine alone synthesizes to about 400,000 cells),
+  and the NTT output buffer (48 x 2,544 bits) has no macro mapping yet.
+* Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
+  a later job writes the same window; the specification makes this a
+  software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
+  hold, and the Murphi models did not check that rule.
