@@ -1,0 +1,39 @@
+# =============================================================================
+# constraint.sdc : one 360 MHz clock with bounded port delays
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set clk_period    2778
+set clk_port      [get_ports clk_i]
+
+create_clock -name clk_i -period $clk_period $clk_port
+set_clock_uncertainty -setup 50 [get_clocks clk_i]
+set_clock_uncertainty -hold  20 [get_clocks clk_i]
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+# Every block port is registered on the far side, so a fifth of the period
+# is left for wiring at the slow corner and no margin is given at the fast.
+set in_max        [expr {$clk_period * 0.2}]
+set in_min        0
+set out_max       [expr {$clk_period * 0.2}]
+set out_min       0
+
+set data_inputs   [all_inputs -no_clocks]
+
+set_input_delay  -clock clk_i -max $in_max  $data_inputs
+set_input_delay  -clock clk_i -min $in_min  $data_inputs
+set_output_delay -clock clk_i -max $out_max [all_outputs]
+set_output_delay -clock clk_i -min $out_min [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Port environment
+# -----------------------------------------------------------------------------
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]

@@ -1,0 +1,69 @@
+# =============================================================================
+# report.tcl : slack, cell and route figures of one stage
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(REPORT_STAGE)
+load_design $stage.odb $stage.sdc
+
+# -----------------------------------------------------------------------------
+# Parasitics
+# -----------------------------------------------------------------------------
+
+# Routed designs are extracted, earlier stages are timed from placement
+# estimates, and before placement only cell delays count. The extraction is
+# read back as SPEF so that both corners see it.
+if { [string match 5_* $stage] } {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  write_spef $::env(RESULTS_DIR)/$stage.spef
+  read_spef $::env(RESULTS_DIR)/$stage.spef
+} elseif { [string match 3_* $stage] || [string match 4_* $stage] } {
+  estimate_parasitics -placement
+}
+if { [string match 4_* $stage] || [string match 5_* $stage] } {
+  set_propagated_clock [all_clocks]
+}
+
+# -----------------------------------------------------------------------------
+# Figures
+# -----------------------------------------------------------------------------
+
+set block [ord::get_db_block]
+set cells 0
+foreach inst [$block getInsts] {
+  if { ![string match "*TAPCELL*" [[$inst getMaster] getName]] &&
+       ![string match "FILLER*" [[$inst getMaster] getName]] &&
+       ![string match "DECAP*" [[$inst getMaster] getName]] } {
+    incr cells
+  }
+}
+puts "report: stage $stage"
+puts "report: cells $cells"
+puts "report: flops [llength [all_registers]]"
+
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -corner $corner -max]
+  set hold  [sta::worst_slack -corner $corner -min]
+  puts [format "report: corner %s setup_ws %.1f ps hold_ws %.1f ps" $corner $setup $hold]
+}
+report_checks -path_delay max -corner WC -group_path_count 1 -format full_clock_expanded
+
+if { [string match 5_* $stage] } {
+  set signal 0
+  set routed 0
+  foreach net [$block getNets] {
+    if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    incr signal
+    if { [$net getWire] != "NULL" } {
+      incr routed
+    }
+  }
+  puts "report: nets routed $routed of $signal"
+}
