@@ -57,26 +57,29 @@ clean:
 	rm -rf $(BUILD)
 
 # =============================================================================
-# Continuous integration: every check in turn, one closing line
+# Continuous integration: every check, a few at a time, one closing line
 # =============================================================================
 
-CI_CHECKS  := lint elab $(UNIT_TESTS) $(TOP_TESTS) mutants
+CI_CHECKS  := mutants test-top formal $(UNIT_TESTS) lint elab
+CI_PAR     ?= 3
 
 ci:
 	@mkdir -p $(BUILD)/results
-	@pass=0; fail=0; \
-	for t in $(CI_CHECKS); do \
+	@rm -f $(BUILD)/results/*.verdict
+	@printf '%s\n' $(CI_CHECKS) | xargs -P $(CI_PAR) -I{} sh -c '\
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$t > $(BUILD)/results/$$t.log 2>&1; then \
-	    pass=$$((pass + 1)); verdict=ok; \
-	  else \
-	    fail=$$((fail + 1)); verdict=FAILED; tail -n 60 $(BUILD)/results/$$t.log; \
-	  fi; \
-	  line=$$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' $(BUILD)/results/$$t.log | tail -n 1); \
-	  printf '%-14s %-7s %4ss  %s\n' "$$t" "$$verdict" "$$(( $$(date +%s) - start ))" "$$line"; \
-	done; \
-	echo "ci: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	  if $(MAKE) --no-print-directory {} > $(BUILD)/results/{}.log 2>&1; then v=ok; else v=FAILED; fi; \
+	  line=$$(grep -E "^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed" $(BUILD)/results/{}.log | tail -n 1); \
+	  printf "%-16s %-7s %5ss  %s\n" {} $$v $$(( $$(date +%s) - start )) "$$line" \
+	    | tee $(BUILD)/results/{}.verdict'
+	@for t in $(CI_CHECKS); do \
+	  if ! grep -q ' ok ' $(BUILD)/results/$$t.verdict 2>/dev/null; then \
+	    echo "=== $$t"; tail -n 40 $(BUILD)/results/$$t.log; fi; \
+	done
+	@pass=$$(cat $(BUILD)/results/*.verdict | grep -c ' ok '); \
+	 total=$(words $(CI_CHECKS)); \
+	 echo "ci: $$pass passed, $$((total - pass)) failed"; \
+	 test $$pass -eq $$total
 
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk

@@ -100,7 +100,9 @@ list of the README.
        long NTT faulted.
      - The watchdog counts only cycles with a running step and no progress,
        and a step waiting for its producer's next limb is not running.
-     - ``make test-top`` (queues:wdog_queued)
+     - ``make test-top`` (queues:wdog_queued), failing: the NTT unit
+       reports a step's start when it takes the step for twiddle set-up, up
+       to one limb before its passes begin (known issue)
    * - DR-11
      - medium
      - One twiddle recurrence through a six- to eight-stage multiplier gives

@@ -91,12 +91,13 @@ def main():
     parser.add_argument("--test", required=True)
     parser.add_argument("--glob", default="*.sv", help="files of the unit")
     parser.add_argument("--seed", default="vierzon")
+    parser.add_argument("--add", action="store_true", help="add rows to a drawn unit")
     args = parser.parse_args()
 
     rows = []
     if TABLE.exists():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
-    if any(row[1] == args.unit for row in rows):
+    if any(row[1] == args.unit for row in rows) and not args.add:
         raise SystemExit(f"unit {args.unit} already drawn")
 
     pool = {"control": [], "data": []}
@@ -107,13 +108,17 @@ def main():
 
     picks = []
     halves = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    if args.add:
+        drawn = {(row[3], row[4]) for row in rows}
+        for kind in pool:
+            pool[kind] = [item for item in pool[kind] if (item[0], str(item[1])) not in drawn]
     for kind, wanted in halves.items():
         for item in shuffled(pool[kind], f"{args.seed}-{args.unit}-{kind}"):
             if sum(1 for pick in picks if pick[0] == kind) == wanted:
                 break
             picks.append((kind,) + item)
 
-    next_id = len(rows) + 1
+    next_id = max([int(row[0][1:]) for row in rows] + [0]) + 1
     for kind, path, number, code in picks:
         new = mutate(code, next_id)
         if new is None:

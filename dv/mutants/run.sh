@@ -21,9 +21,13 @@ if ! python3 - "$work/src/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-code = lines[number - 1].split("//")[0].strip()
+code = lines[number - 1].split("//")[0].strip() if number <= len(lines) else ""
 if code != old:
-    sys.exit(1)
+    # the line moved: take the one line that still holds the drawn text
+    hits = [i + 1 for i, text in enumerate(lines) if text.split("//")[0].strip() == old]
+    if len(hits) != 1:
+        sys.exit(1)
+    number = hits[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))

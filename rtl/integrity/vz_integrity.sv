@@ -231,10 +231,13 @@ module vz_integrity
   seq_t               seq_q;
 
   // A drained entry retries or faults. One still busy when its drain timer
-  // expires faults with quarantine.
+  // expires faults with quarantine. The current busy is checked as well as
+  // the registered one, because a unit may raise busy in the first mask
+  // cycle for a command it took just before the mask.
   for (genvar j = 0; j < NumJobs; j++) begin : g_seq
     assign retry_left[j] = (retries_q[j] < regs_i.retry_limit);
-    assign seq_req[j]    = (state_q[j] == EntAbort) && (!busy_q[j] || drain_over_q[j]);
+    assign seq_req[j]    = (state_q[j] == EntAbort) &&
+                           ((!busy_q[j] && !busy_any[j]) || drain_over_q[j]);
   end
 
   vz_integrity_rr #(
@@ -248,7 +251,7 @@ module vz_integrity
     .idx_o  (pick)
   );
 
-  assign pick_timeout = busy_q[pick];
+  assign pick_timeout = busy_q[pick] || busy_any[pick];
   assign pick_retry   = !pick_timeout && retry_left[pick];
 
   // The pick is registered and the outcome built from the entry table in the

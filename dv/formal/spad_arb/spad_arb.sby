@@ -1,0 +1,32 @@
+# =============================================================================
+# spad_arb.sby : scratchpad arbiter proof, two to four clients
+# =============================================================================
+
+[tasks]
+clients2 prove
+clients3 prove
+clients4 prove
+tight3 prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 10
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+clients2: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=2
+clients3: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3
+clients4: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=4
+tight3: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3 -G Bound=3
+cover: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3
+prep -top fv_spad_arb
+
+[files]
+../../../rtl/pkg/vz_pkg.sv
+../../../rtl/spad/vz_spad_arb.sv
+fv_spad_arb.sv
