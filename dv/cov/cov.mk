@@ -1,0 +1,78 @@
+# =============================================================================
+# cov.mk : line, branch and cover-point coverage of every testbench
+# =============================================================================
+
+COV_BUILD  := $(BUILD)/cov
+COV_DATA   := $(COV_BUILD)/data
+COV_LOGS   := $(COV_BUILD)/logs
+COV_UNITS  := common modmul spad ntt cmd load store integrity
+COV_PAR    ?= 2
+COV_TB_BIN := $(COV_BUILD)/top/obj/Vtb_vz_top
+COV_MIN    ?= 90
+COV_MAKE   := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
+# Added to VL_SIM of the existing targets. The cover points go ahead of the
+# sources, which they can because they import no package.
+VL_COV     := --coverage-line --coverage-user dv/cov/cov_points.sv
+
+.PHONY: coverage cov-runs cov-top $(addprefix cov-unit-,$(COV_UNITS))
+
+# =============================================================================
+# Entry point: run everything, merge, report
+# =============================================================================
+
+coverage:
+	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_BUILD)/annotate $(COV_TB_BIN) $(COV_BUILD)/merged.dat
+	@mkdir -p $(COV_DATA)/failed $(COV_LOGS)
+	@date +%s > $(COV_LOGS)/start
+	@$(COV_MAKE) -j $(COV_PAR) cov-runs
+	@shopt -s nullglob; dats=($(COV_DATA)/*.dat); \
+	if [ $${#dats[@]} -gt 0 ]; then \
+	  verilator_coverage -write $(COV_BUILD)/merged.dat "$${dats[@]}" && \
+	  verilator_coverage -write-info $(COV_BUILD)/coverage.info $(COV_BUILD)/merged.dat && \
+	  verilator_coverage -annotate $(COV_BUILD)/annotate $(COV_BUILD)/merged.dat \
+	    > $(COV_LOGS)/annotate.log; \
+	fi; \
+	$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) --units "$(COV_UNITS)" \
+	  --cases $(TB_LIST) --min $(COV_MIN); rc=$$?; \
+	echo "coverage run time $$(( $$(date +%s) - $$(cat $(COV_LOGS)/start) ))s"; \
+	exit $$rc
+
+# the top-level build is the longest, so it starts first
+cov-runs: cov-top $(addprefix cov-unit-,$(COV_UNITS))
+
+# =============================================================================
+# Unit testbenches, each through its own target
+# =============================================================================
+
+# The data of a failing run is kept apart and left out of the merge.
+$(addprefix cov-unit-,$(COV_UNITS)): cov-unit-%:
+	@mkdir -p $(COV_BUILD)/$*; \
+	if $(COV_MAKE) BUILD=$(COV_BUILD) VL_SIM="$(VL_SIM) $(VL_COV)" \
+	    VL_RUN="$(VL_RUN) +verilator+coverage+file+$(COV_DATA)/unit-$*.dat" test-$* \
+	    > $(COV_LOGS)/unit-$*.log 2>&1; then \
+	  echo "PASS test-$*"; \
+	else \
+	  echo "FAIL test-$* ($(COV_LOGS)/unit-$*.log)"; \
+	  mv -f $(COV_DATA)/unit-$*.dat $(COV_DATA)/failed/ 2>/dev/null; \
+	  echo "test-$*" >> $(COV_LOGS)/failed.txt; \
+	fi
+
+# =============================================================================
+# Top-level cases, one data file each, run in parallel as test-top does
+# =============================================================================
+
+cov-top:
+	@$(COV_MAKE) BUILD=$(COV_BUILD) VL_SIM="$(VL_SIM) $(VL_COV)" tb-build \
+	  > $(COV_LOGS)/top-build.log 2>&1 \
+	  || { echo "FAIL tb-build ($(COV_LOGS)/top-build.log)"; echo "tb-build" >> $(COV_LOGS)/failed.txt; }
+	@test -x $(COV_TB_BIN) || exit 0; \
+	grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
+	  | xargs -P $(TB_PAR) -L 1 $(SHELL) -c \
+	    'dat=$(COV_DATA)/top-$${1//:/_}.dat; \
+	     PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN) +verilator+coverage+file+$$dat" \
+	       $(TB_DIR)/run_case.sh $(COV_TB_BIN) $(COV_BUILD)/top "$$1" "$$2" \
+	       || { mv -f $$dat $(COV_DATA)/failed/ 2>/dev/null; echo "$$1" >> $(COV_LOGS)/failed.txt; }' _ \
+	  > $(COV_LOGS)/top-results.txt; \
+	pass=$$(grep -c '^PASS' $(COV_LOGS)/top-results.txt); \
+	echo "test-top cases: $$pass passed, $$(grep -c '^FAIL' $(COV_LOGS)/top-results.txt) failed"
