@@ -60,7 +60,7 @@ clean:
 # Continuous integration: every check, a few at a time, one closing line
 # =============================================================================
 
-CI_CHECKS  := mutants test-top formal $(UNIT_TESTS) lint elab
+CI_CHECKS  := mutants test-top formal $(UNIT_TESTS) mutants-eqy lint elab
 CI_PAR     ?= 3
 
 ci:

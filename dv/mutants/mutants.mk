@@ -20,9 +20,8 @@ mutants:
 	 for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/waivers.tsv); do \
 	   if grep -q "^$$id .* survived$$" $(BUILD)/mutants/results.txt; then waived=$$((waived + 1)); fi; \
 	 done; \
-	 for proof in dv/mutants/eqy/*.eqy; do \
-	   id=$$(basename $$proof .eqy); \
-	   if grep -q "^$$id .* survived$$" $(BUILD)/mutants/results.txt; then \
+	 for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/equivalent.tsv); do \
+	   if [ -f dv/mutants/eqy/$$id.eqy ] && grep -q "^$$id .* survived$$" $(BUILD)/mutants/results.txt; then \
 	     echo "$$id survives its test; its equivalence proof runs in make mutants-eqy"; \
 	     waived=$$((waived + 1)); \
 	   fi; \

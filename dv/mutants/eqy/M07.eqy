@@ -5,6 +5,9 @@
 # Both instances of the scratchpad: the read arbiter (2 clients) and the write
 # arbiter (2 clients and the scrub write-back), side by side under a wrapper.
 # The gate is build/eqy/M07/gate.sv, made by eqy.mk from the table row.
+# Every x the front end makes, such as an out-of-range read, becomes a free
+# value in each cycle, on both sides, so a proof holds whatever a simulator
+# or a synthesis tool returns for such a read.
 
 [gold]
 read_slang --ignore-assertions -G NumClients=2 rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv --top vz_spad_arb
@@ -28,6 +31,7 @@ module m07_top (
   vz_spad_arb_wr u_wr (.clk_i(clk_i), .rst_ni(rst_ni), .block_i(wr_block_i), .valid_i(wr_valid_i), .en_i(wr_en_i), .gnt_o(wr_gnt_o));
 endmodule
 EOT
+setundef -anyseq
 prep -top m07_top
 
 [gate]
@@ -52,6 +56,7 @@ module m07_top (
   vz_spad_arb_wr u_wr (.clk_i(clk_i), .rst_ni(rst_ni), .block_i(wr_block_i), .valid_i(wr_valid_i), .en_i(wr_en_i), .gnt_o(wr_gnt_o));
 endmodule
 EOT
+setundef -anyseq
 prep -top m07_top
 
 [strategy sat]

@@ -1,11 +1,14 @@
 # =============================================================================
-# M08.eqy : bank slice, read row flop loop run one past NumRdClients
+# M08.eqy : bank slice, row flop loop run one past NumRdClients
 # =============================================================================
 
 # The scratchpad's bank (2 read and 2 write clients) at 32768 rows (AddrW 15,
 # default configuration) and 2048 rows (AddrW 11, simulation configuration),
 # side by side under a wrapper. The gate is build/eqy/M08/gate.sv, made by
 # eqy.mk from the table row.
+# Every x the front end makes, such as an out-of-range read, becomes a free
+# value in each cycle, on both sides, so a proof holds whatever a simulator
+# or a synthesis tool returns for such a read.
 
 [gold]
 read_slang --ignore-assertions -G AddrW=15 rtl/pkg/vz_pkg.sv rtl/common/vz_secded_enc.sv rtl/common/vz_secded_dec.sv rtl/spad/vz_spad_bank.sv --top vz_spad_bank
@@ -69,6 +72,7 @@ module m08_top (
   vz_spad_bank_11 u_b11 (.clk_i(clk_i), .rst_ni(rst_ni), .rd_gnt_i(b11_rd_gnt_i), .rd_en_i(b11_rd_en_i), .rd_row_i(b11_rd_row_i), .scrub_rd_i(b11_scrub_rd_i), .scrub_row_i(b11_scrub_row_i), .wr_gnt_i(b11_wr_gnt_i), .wr_en_i(b11_wr_en_i), .wr_row_i(b11_wr_row_i), .wr_data_i(b11_wr_data_i), .scrub_wr_i(b11_scrub_wr_i), .scrub_data_i(b11_scrub_data_i), .clear_i(b11_clear_i), .clear_row_i(b11_clear_row_i), .ram_wr_en_o(b11_ram_wr_en_o), .ram_wr_addr_o(b11_ram_wr_addr_o), .ram_wr_data_o(b11_ram_wr_data_o), .ram_rd_en_o(b11_ram_rd_en_o), .ram_rd_addr_o(b11_ram_rd_addr_o), .ram_rd_data_i(b11_ram_rd_data_i), .rd_data_o(b11_rd_data_o), .rd_poison_o(b11_rd_poison_o), .rd_single_o(b11_rd_single_o), .rd_double_o(b11_rd_double_o), .wr_hit_o(b11_wr_hit_o));
 endmodule
 EOT
+setundef -anyseq
 prep -top m08_top
 
 [gate]
@@ -133,6 +137,7 @@ module m08_top (
   vz_spad_bank_11 u_b11 (.clk_i(clk_i), .rst_ni(rst_ni), .rd_gnt_i(b11_rd_gnt_i), .rd_en_i(b11_rd_en_i), .rd_row_i(b11_rd_row_i), .scrub_rd_i(b11_scrub_rd_i), .scrub_row_i(b11_scrub_row_i), .wr_gnt_i(b11_wr_gnt_i), .wr_en_i(b11_wr_en_i), .wr_row_i(b11_wr_row_i), .wr_data_i(b11_wr_data_i), .scrub_wr_i(b11_scrub_wr_i), .scrub_data_i(b11_scrub_data_i), .clear_i(b11_clear_i), .clear_row_i(b11_clear_row_i), .ram_wr_en_o(b11_ram_wr_en_o), .ram_wr_addr_o(b11_ram_wr_addr_o), .ram_wr_data_o(b11_ram_wr_data_o), .ram_rd_en_o(b11_ram_rd_en_o), .ram_rd_addr_o(b11_ram_rd_addr_o), .ram_rd_data_i(b11_ram_rd_data_i), .rd_data_o(b11_rd_data_o), .rd_poison_o(b11_rd_poison_o), .rd_single_o(b11_rd_single_o), .rd_double_o(b11_rd_double_o), .wr_hit_o(b11_wr_hit_o));
 endmodule
 EOT
+setundef -anyseq
 prep -top m08_top
 
 [strategy sat]

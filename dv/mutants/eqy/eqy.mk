@@ -1,47 +1,57 @@
 # =============================================================================
-# eqy.mk : equivalence proofs of surviving mutants
+# eqy.mk : equivalence proofs of the surviving mutants
 # =============================================================================
 
-# The gate copy of each mutant is made here from its table row; the .eqy
-# files read it from a fixed place, so the work area is always build/eqy.
-EQY        ?= eqy
-EQY_JOBS   ?= $(shell nproc)
-EQY_TABLE  := dv/mutants/mutants.tsv
-EQY_DIR    := build/eqy
-EQY_IDS    := $(sort $(basename $(notdir $(wildcard dv/mutants/eqy/*.eqy))))
+# Each dv/mutants/eqy/<id>.eqy compares the module as in the tree (gold) with
+# build/eqy/<id>/gate.sv, the same file with the row's one-line fault made
+# here at run time. The .eqy files name that path, so the work area is always
+# build/eqy, whatever BUILD is.
 
-.PHONY: mutants-eqy
+EQY       ?= eqy
+EQY_JOBS  ?= $(shell nproc)
+EQY_TABLE := dv/mutants/mutants.tsv
+EQY_DIR   := build/eqy
+EQY_IDS   := $(sort $(basename $(notdir $(wildcard dv/mutants/eqy/*.eqy))))
 
-# gate: the row's line with its new text, found by number or else as the one
-# line that still holds the old text, as run.sh does
-$(EQY_DIR)/%/gate.sv: $(EQY_TABLE) FORCE
-	@mkdir -p $(@D)
-	@file=$$(awk -F'\t' -v id=$* '$$1 == id { print $$4 }' $(EQY_TABLE)); \
-	 test -n "$$file" || { echo "$* unknown"; exit 1; }; \
-	 awk -F'\t' -v id=$* ' \
-	   NR == FNR { if ($$1 == id) { n = $$5; old = $$6; new = $$7 } next } \
-	   { text[FNR] = $$0; code = $$0; sub(/\/\/.*/, "", code); gsub(/^[ \t]+|[ \t]+$$/, "", code); \
-	     if (code == old) { hits[++h] = FNR; if (FNR == n) at = FNR } } \
-	   END { if (!at && h == 1) at = hits[1]; if (!at) exit 1; \
-	     for (i = 1; i <= FNR; i++) { \
-	       if (i == at) { match(text[i], /^[ \t]*/); text[i] = substr(text[i], 1, RLENGTH) new } \
-	       print text[i] } }' $(EQY_TABLE) $$file > $@ || { echo "$* gone from $$file"; rm -f $@; exit 1; }
+# gate of mutant $(1) into $(2): the row's line takes the new text, found by
+# number or else as the one line still holding the old text, as run.sh does
+eqy_gate = mkdir -p $(dir $(2)) && \
+  file=$$(awk -F'\t' -v id=$(1) '$$1 == id { print $$4 }' $(EQY_TABLE)) && \
+  test -n "$$file" && \
+  awk -F'\t' -v id=$(1) ' \
+    NR == FNR { if ($$1 == id) { n = $$5; old = $$6; new = $$7 } next } \
+    { text[FNR] = $$0; code = $$0; sub(/\/\/.*/, "", code); gsub(/^[ \t]+|[ \t]+$$/, "", code); \
+      if (code == old) { hits[++h] = FNR; if (FNR == n) at = FNR } } \
+    END { if (!at && h == 1) at = hits[1]; if (!at) exit 1; \
+      for (i = 1; i <= FNR; i++) { \
+        if (i == at) { match(text[i], /^[ \t]*/); text[i] = substr(text[i], 1, RLENGTH) new } \
+        print text[i] } }' $(EQY_TABLE) $$file > $(2)
 
-FORCE:
+.PHONY: mutants-eqy eqy-always
 
+eqy-always:
+
+$(EQY_DIR)/%/gate.sv: eqy-always
+	@$(call eqy_gate,$*,$@) || { echo "$* has no line to change"; rm -f $@; exit 1; }
+
+# passed: eqy proved the mutant equivalent to the design
 mutants-eqy:
 	@mkdir -p $(EQY_DIR)
 	@pass=0; fail=0; \
 	for id in $(EQY_IDS); do \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $(EQY_DIR)/$$id/gate.sv && \
-	     timeout 600 $(EQY) -f -j $(EQY_JOBS) -d $(EQY_DIR)/$$id/work dv/mutants/eqy/$$id.eqy > $(EQY_DIR)/$$id/eqy.log 2>&1 && \
-	     test -f $(EQY_DIR)/$$id/work/PASS; then \
-	    pass=$$((pass + 1)); verdict=equivalent; \
+	  if ! { $(call eqy_gate,$$id,$(EQY_DIR)/$$id/gate.sv); }; then \
+	    verdict=no-gate; \
+	  elif timeout 600 $(EQY) -f -j $(EQY_JOBS) -d $(EQY_DIR)/$$id/work dv/mutants/eqy/$$id.eqy \
+	         > $(EQY_DIR)/$$id/eqy.log 2>&1 && test -f $(EQY_DIR)/$$id/work/PASS; then \
+	    verdict=equivalent; \
+	  elif test -f $(EQY_DIR)/$$id/work/FAIL; then \
+	    verdict=not-equivalent; \
 	  else \
-	    fail=$$((fail + 1)); verdict=not-proved; \
+	    verdict=unknown; \
 	  fi; \
-	  printf '%s %-11s %4ss  %s\n' "$$id" "$$verdict" "$$(( $$(date +%s) - start ))" "$(EQY_DIR)/$$id/eqy.log"; \
+	  if [ $$verdict = equivalent ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  printf '%-4s %-15s %4ss  %s\n' "$$id" "$$verdict" "$$(( $$(date +%s) - start ))" "$(EQY_DIR)/$$id/eqy.log"; \
 	done; \
 	echo "mutants-eqy: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0

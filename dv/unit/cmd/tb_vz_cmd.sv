@@ -1586,6 +1586,29 @@ module tb_vz_cmd;
     wait_done(100000, "wait_prev after clear");
     rd_check(RegQueueFail, 32'h0, "QUEUE_FAILED stays clear");
     wait_idle("wait_prev");
+
+    // a DEPENDENCY in queue 0 leaves the jobs of other queues alone
+    queue_setup(0, 4, 4);
+    for (int n = 0; n < 6; n++) begin
+      for (int q = 8; q < 12; q++) begin
+        std_job(w, 32'hBA00 + 32'(q * 256 + n), 13, 2, 6, 1'b0);
+        put_desc(q, w, exp_ok(w[0], 0));
+      end
+    end
+    for (int q = 8; q < 12; q++) doorbell(q);
+    repeat (200) @(posedge clk);
+    std_job(w, 32'hBB00, 12, 1, 4, 1'b0);
+    w[1][4:0] = 5'd20;
+    desc_seal(w);
+    put_desc(0, w, exp_status(w[0], 0, StatusInvalid, 8'd1));
+    for (int n = 1; n < 4; n++) begin
+      std_job(w, 32'hBB00 + 32'(n), 12, 1, 4, 1'b1);
+      put_desc(0, w, exp_status(w[0], 0, StatusDependency, 8'd0));
+    end
+    doorbell(0);
+    wait_done(400000, "dependency beside other queues");
+    wr(RegQueueFail, 32'hFFFF);
+    wait_idle("dependency beside other queues");
   endtask
 
   // a small completion ring that wraps, and is held full

@@ -92,6 +92,8 @@ Each figure below names the make target that measured it.
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 85 passed, 0 failed, 3 known failures (listed below) | `make test-top` |
+| Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% each | lines 4,046 of 4,046 (100%), branches 1,207 of 1,210 (99.8%) | `make coverage` |
+| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 passed, 0 failed | `make formal` |
 
 ## Known issues
 
@@ -135,3 +137,9 @@ with its reason.
   immediate retry, a case no load test reaches) and M26 (the direction in
   which the store engine rotates its checksum accumulators, not proved
   equivalent).
+* `make coverage` is not yet part of CI because it fails: 67 of the test
+  plan's 71 cover points are hit, and NTT_SUM, SCRUB_DED and MOD_DED are
+  never reported at the top level and the load engine's step queue is never
+  full. Verilator counts statement blocks and branches only, so continuous
+  assignments carry no line points, and toggle coverage was not run. The
+  cover-point checkers share one file, `dv/cov/cov_points.sv`.
