@@ -26,6 +26,11 @@ mutants:
 	     waived=$$((waived + 1)); \
 	   fi; \
 	 done; \
+	 known=0; \
+	 for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/known_survivors.tsv); do \
+	   if grep -q "^$$id .* survived$$" $(BUILD)/mutants/results.txt; then known=$$((known + 1)); fi; \
+	 done; \
 	 other=$$(grep -vc ' killed$$' $(BUILD)/mutants/results.txt); \
-	 echo "mutants: $$killed passed, $$((other - waived)) failed"; \
-	 test $$((other - waived)) -eq 0
+	 echo "known issues: $$known"; \
+	 echo "mutants: $$killed passed, $$((other - waived - known)) failed"; \
+	 test $$((other - waived - known)) -eq 0

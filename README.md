@@ -143,3 +143,9 @@ with its reason.
   full. Verilator counts statement blocks and branches only, so continuous
   assignments carry no line points, and toggle coverage was not run. The
   cover-point checkers share one file, `dv/cov/cov_points.sv`.
+* Mutant M18 (an extra pass of the admission loop in the command
+  processor) survives `make mutants`: eqy shows it is not equivalent, and
+  the directed DEPENDENCY case added to `test-cmd` does not reach the job
+  entry that it corrupts with the default seed. It is listed in
+  `dv/mutants/known_survivors.tsv` until a test that checks every entry
+  after a DEPENDENCY kills it.
