@@ -47,8 +47,11 @@ hit, while the other queues go on.
 
 ## Use
 
-The test command is `make ci`, which runs `lint`, `elab`, `test` and
-`mutants` and ends with one line `ci: N passed, N failed`. CI calls it
+The test command is `make ci`, which runs `lint`, `elab`, the unit suites,
+`test-top`, `formal`, `mutants` and `mutants-eqy`, a few at a time, and
+ends with one line `ci: N passed, N failed`. `make coverage`, `make
+faultsim`, `make synth-lane`, `make pnr-lane` and `make synth` run outside
+CI. CI calls it
 through `.ci/run`, which first installs the Python packages the model
 imports. `make model` runs the Murphi models (needs the Debian package
 `rumur`) and is not part of CI.
