@@ -186,7 +186,8 @@ The global registers are listed below.
      - ECC_CORR
      - RO, WC
      - 0x0
-     - corrected single-bit errors (scratchpad, seed table, modulus table)
+     - corrected single-bit errors (scratchpad, seed table, modulus table,
+       constant RAM)
    * - 0x034
      - ECC_UNCORR
      - RO, WC
@@ -490,19 +491,108 @@ contain fail validation (rule 6).
    * - 0x20 to 0x25
      - VMU_ADD, VMU_SUB, VMU_MUL, VMU_MULC, VMU_MAC, VMU_MAC_KEY
      - vector unit
-     - not in this build
+     - section `Vector operations`_
    * - 0x30
      - AUT
      - automorphism unit
-     - not in this build
+     - section `Automorphism`_
    * - 0x40 to 0x42
      - BCU_EXT, BCU_RESCALE, BCU_LINCOMB
      - basis conversion unit
-     - not in this build
+     - section `Basis conversion`_
 
 An NTT record holds its slots in word 2: SLOT_IN [7:0], SLOT_OUT [15:8],
 SLOT_TMP [23:16] and SLOT_TMP2 [31:24]. Limb i uses slots SLOT_IN + i,
 SLOT_OUT + i, SLOT_TMP + i and SLOT_TMP2 + i. Words 3 to 15 are reserved.
+
+A vector unit record (VMU_ADD to VMU_MAC_KEY) is listed below. Fields that
+an opcode does not use must be zero.
+
+.. list-table:: Vector unit record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - 7:0
+     - SLOT_A
+     - first operand, term d of limb i at SLOT_A + d*LIMB_COUNT + i
+   * - 2
+     - 15:8
+     - SLOT_B
+     - second operand (ADD, SUB, MUL, MAC), same layout as SLOT_A
+   * - 2
+     - 23:16
+     - SLOT_OUT
+     - result, limb i at SLOT_OUT + i
+   * - 2
+     - 31:24
+     - SLOT_OUT2
+     - VMU_MAC_KEY only: second result, limb i at SLOT_OUT2 + i
+   * - 3
+     - 3:0
+     - TERMS
+     - VMU_MAC and VMU_MAC_KEY: terms (digits) D, 1 to 15; zero otherwise
+   * - 4, 5
+     - 47:0
+     - SRC_ADDR
+     - VMU_MULC: constant block address; VMU_MAC_KEY: key material
+       address; 1 KiB aligned (word 5 holds bits [47:32])
+   * - 6
+     - 7:0
+     - KEY_SLOT
+     - VMU_MAC_KEY only: first slot of the key ring
+   * - 6
+     - 15:8
+     - KEY_SLOTS
+     - VMU_MAC_KEY only: key ring size in slots, at least 1
+
+An automorphism record holds SLOT_IN [7:0] and SLOT_OUT [15:8] in word 2 and
+the odd index K [16:0], below 2N, in word 3. Limb i is read from
+SLOT_IN + i and written to SLOT_OUT + i. Words 4 to 15 are reserved.
+
+A basis conversion record is listed below.
+
+.. list-table:: Basis conversion record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - 7:0
+     - SLOT_IN
+     - source limb j at SLOT_IN + j
+   * - 2
+     - 15:8
+     - SLOT_OUT
+     - result limb t at SLOT_OUT + t
+   * - 2
+     - 23:16
+     - SLOT_TMP
+     - BCU_EXT only: scaled source j at SLOT_TMP + j
+   * - 3
+     - 6:0
+     - SRC_COUNT
+     - BCU_EXT and BCU_LINCOMB: source limbs S, 1 to 64; zero for
+       BCU_RESCALE
+   * - 3
+     - 21:16
+     - SRC_MOD
+     - BCU_EXT only: modulus index of source limb 0, source j uses
+       SRC_MOD + j
+   * - 4, 5
+     - 47:0
+     - CONST_ADDR
+     - constant block address, 1 KiB aligned (word 5 holds bits [47:32])
+
+For BCU_EXT and BCU_LINCOMB, LIMB_COUNT is the number of result limbs T and
+result t uses modulus FIRST_MOD + t. For BCU_RESCALE, LIMB_COUNT is the
+number of input limbs L (at least 2), limb i uses modulus FIRST_MOD + i, and
+the step writes L - 1 result limbs.
 
 A LOAD or STORE record holds two address quads and, for LOAD, the memory
 extent. Its fields are listed below.
@@ -702,6 +792,32 @@ with status INVALID and that rule number, without being admitted.
        a step record is not zero
    * - 14
      - a LOAD extent overlaps the write window
+   * - 15
+     - a vector, automorphism or basis conversion step's slot range (every
+       operand, result, temporary and key ring range that its opcode uses)
+       runs past REGION_SLOTS
+   * - 16
+     - a VMU_MAC or VMU_MAC_KEY step has TERMS 0, another vector step has
+       TERMS not 0, or a VMU_MAC_KEY step has KEY_SLOTS 0, a key ring that
+       overlaps its operand or result ranges, or SLOT_OUT2 range overlapping
+       its SLOT_OUT range
+   * - 17
+     - SRC_ADDR or CONST_ADDR is not 1 KiB aligned, or the key material or
+       constant block with its trailer ends past 2^48 or overlaps the write
+       window
+   * - 18
+     - an automorphism step's K is even or not below 2N, or its output range
+       overlaps its input range
+   * - 19
+     - a basis conversion step has SRC_COUNT 0 (BCU_EXT, BCU_LINCOMB) or not
+       0 (BCU_RESCALE), source moduli that fail rule 8 (BCU_EXT), a constant
+       block over 4,096 words, an output range overlapping its input range,
+       or a temporary range overlapping its input or output range (BCU_EXT)
+   * - 20
+     - a BCU_RESCALE step has LIMB_COUNT 1
+   * - 21
+     - a VMU_MAC, VMU_MAC_KEY or basis conversion step has HAS_PRODUCER set
+       without SYNC_WHOLE
 
 A descriptor checksum mismatch or an error response on its fetch is taken as
 transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
@@ -911,6 +1027,158 @@ P(r[14:10], 10)``, which is independent of N; the inverse uses the g tables.
 A double error in the seed table is an uncorrected error of the job that read
 it (cause SEED_DED) and clears VALID of that modulus.
 
+Vector operations
+-----------------
+
+A vector step runs over LIMB_COUNT limbs. Limb i uses modulus
+q_i = FIRST_MOD + i, and every operand word must be below q_i. With A_d, B_d
+the operand limbs of term d (slot SLOT_A + d*LIMB_COUNT + i and
+SLOT_B + d*LIMB_COUNT + i) and j the word index, the results are listed
+below.
+
+.. list-table:: Vector operations
+   :header-rows: 1
+
+   * - Opcode
+     - Result word j of limb i
+     - Multiplier
+   * - VMU_ADD
+     - ``OUT = (A_0 + B_0) mod q_i``
+     - none
+   * - VMU_SUB
+     - ``OUT = (A_0 - B_0) mod q_i``
+     - none
+   * - VMU_MUL
+     - ``OUT = A_0 * B_0 mod q_i``
+     - Barrett
+   * - VMU_MULC
+     - ``OUT = A_0 * c_i mod q_i``
+     - Shoup, companion ``c'_i``
+   * - VMU_MAC
+     - ``OUT = sum over d < D of A_d * B_d mod q_i``
+     - Barrett
+   * - VMU_MAC_KEY
+     - ``OUT = sum over d < D of A_d * K0_(i,d) mod q_i`` and
+       ``OUT2 = sum over d < D of A_d * K1_(i,d) mod q_i``
+     - Barrett
+
+Every result word is below q_i. Result row r of a limb depends only on row
+r of its operands, and every operand row is read before the result row is
+written, so a result range may equal an operand range. A result range that
+overlaps an operand range in any other way gives unspecified results. The
+constants of VMU_MULC come from a constant block of 2*LIMB_COUNT words,
+``c_i`` at word 2i and ``c'_i = floor(c_i * 2^32 / q_i)`` at word 2i+1, with
+every ``c_i`` below q_i. Limbs finish in increasing order. The products of
+VMU_MAC and VMU_MAC_KEY are accumulated across terms in the lane registers
+and each result row is written once.
+
+The one-operand and constant forms (VMU_MULC) process 128 words per cycle,
+the two-operand forms 64, and VMU_MAC_KEY one key burst per two cycles, once
+the pipeline is full. The unit stalls only on its scratchpad grant or on a
+key burst that has not landed.
+
+Key material and the key ring
+-----------------------------
+
+The key material of a VMU_MAC_KEY step holds one key limb per result limb.
+Key limb i lies at ``SRC_ADDR + i*(8*N*D + 1024)`` and is N/128 * D bursts
+long, burst ``c*D + d`` holding words 128c to 128c+127 of K0_(i,d) in its
+words 0 to 127 and the same words of K1_(i,d) in its words 128 to 255. Its
+trailer is at offset ``8*N*D`` from the key limb, with the checksum taken
+over the 2*N*D words of the key limb in memory order, MOD_INDEX
+FIRST_MOD + i and LOG_N of the job. The load engine checks every key word
+below q_i and the trailer like a limb trailer (causes LOAD_RANGE, TRAILER,
+LOAD_CHECKSUM), and key reads take the read error causes of a LOAD.
+
+When a VMU_MAC_KEY step starts, the vector unit sends a ``key_req_t`` to the
+load engine's key context, which streams the bursts of the step in order,
+numbered ``b = (i*N/128 + c)*D + d``, into the key ring. Burst b lands at
+region-relative word ``KEY_SLOT*N + 256*(b mod R)``, with
+R = KEY_SLOTS*N/256 bursts in the ring. The load engine publishes in
+``key_stat_t`` the count of bursts landed in order and the count of key
+limbs whose checks passed. The vector unit reads a burst only once it has
+landed, and returns it by advancing ``key_rel_t.released`` after its last
+read of that burst. The load engine issues burst b only while
+``b < released + R``. The unit reports result limb i finished only after
+key limb i passed its checks. The key context serves one step at a time
+and is free again once every burst is released or the job is aborted, so a
+key stream never holds a context that a LOAD needs.
+
+Constant blocks
+---------------
+
+A VMU_MULC or basis conversion step fetches its constant block through the
+load engine's constant context with a ``const_req_t``, sent when the step
+starts and only once the unit has room for the whole block. A constant block
+of W words lies at its 1 KiB aligned address, padded with zero words to
+ceil(W/256) whole bursts, and is followed by a trailer beat with the
+checksum over the padded words in memory order, taken modulo the q of
+FIRST_MOD, with MOD_INDEX FIRST_MOD and LOG_N of the job. Constant words are
+not range checked. The load engine delivers the beats on ``const_beat_t`` in
+any order with their beat index, and pulses ``done`` once the trailer
+passed, after which the unit may use the constants. The two consumers share
+the context in rotating order.
+
+Automorphism
+------------
+
+An automorphism step maps each limb a, in the forward NTT's output order, to
+the transform of a(X^K). With L = log N and rev_L the bit reversal of L
+bits, word j of the result is
+
+``OUT[j] = IN[rev_L((K*(2*rev_L(j)+1) mod 2N - 1)/2)]``
+
+so every input row of 128 words goes to exactly one result row, permuted
+within the row. The unit reads one row and writes one row per cycle once its
+pipeline is full. It checks that the sum of every limb's words modulo q is
+preserved (cause AUT_SUM) and carries the residue code through the
+permutation, checked at the write (cause RESIDUE). The result range must not
+overlap the input range (rule 18).
+
+Basis conversion
+----------------
+
+The unit forms products of limb words and 32-bit constants, accumulates them
+at full width and reduces the sum once modulo the result modulus. With x_j
+the source limbs, p_t the modulus of result t and C the constant block, the
+operations are listed below.
+
+.. list-table:: Basis conversion operations
+   :header-rows: 1
+
+   * - Opcode
+     - Constant block
+     - Result
+   * - BCU_EXT
+     - S + T*S words: ``s_j`` at word j, ``C[t][j]`` at word S + t*S + j
+     - scaling pass ``y_j = x_j * s_j mod q_j`` into SLOT_TMP + j, then
+       ``OUT_t = sum over j of y_j * C[t][j] mod p_t``
+   * - BCU_LINCOMB
+     - T*(S+1) words: ``C[t][j]`` at word t*(S+1) + j, addend ``A_t`` at
+       word t*(S+1) + S
+     - ``OUT_t = (sum over j of x_j * C[t][j] + A_t) mod p_t``
+   * - BCU_RESCALE
+     - 3*(L-1) words: ``v_i``, ``w_i``, ``a_i`` at words 3i, 3i+1, 3i+2
+     - ``OUT_i = (x_i * v_i + r * w_i + a_i) mod q_i`` for i < L-1, with
+       ``r = (x_(L-1) + h) mod q_(L-1)`` and ``h = (q_(L-1) - 1)/2``
+
+In BCU_EXT q_j is the modulus SRC_MOD + j and every ``s_j`` must be below
+q_j. Fast base extension uses ``s_j = (Q/q_j)^-1 mod q_j`` and
+``C[t][j] = (Q/q_j) mod p_t``, and the result is the source value plus an
+unreduced multiple of Q below S*Q. For BCU_RESCALE software writes
+``v_i = q_(L-1)^-1 mod q_i``, ``w_i = q_i - v_i`` and ``a_i = h*v_i mod q_i``,
+so ``OUT_i = ((x_i + h) - r) * q_(L-1)^-1 mod q_i``, the rounded quotient
+of the input by q_(L-1). Result limbs finish in increasing order.
+
+The constant block sits in a SECDED constant RAM of 4,096 words. A single
+error is corrected and counted in ECC_CORR, and a double error is an
+uncorrected error of the job (cause CONST_DED). The residues of the products
+are accumulated beside the sum and checked against the residue of the
+reduced result (cause RESIDUE). The unit forms 64 products per cycle once
+its pipeline is full and stalls only on its scratchpad grant or a constant
+block that has not landed.
+
+
 Errors
 ======
 
@@ -986,6 +1254,9 @@ block errors belongs to one attempt of one job.
    * - 22
      - DESC_READ
      - queue error: descriptor read error responses, refetches exhausted
+   * - 23
+     - CONST_DED
+     - basis conversion constant RAM double error
 
 Abort, fence and retry
 ----------------------
@@ -1224,6 +1495,27 @@ that had an error response, and the command processor takes every beat
 without backpressure. Completion records go to the store engine as
 ``cpl_req_t`` under valid and ready, at most one outstanding per queue, and
 its B response comes back as ``cpl_rsp_t`` with ``ok`` for OKAY.
+
+Key stream and constant traffic
+-------------------------------
+
+The vector unit starts a key stream with ``key_req_t`` under valid and
+ready; ready is high while the key context is free. ``key_stat_t`` is valid
+while the stream of that job and attempt is open, with ``landed`` counting
+bursts written into the ring in order and ``checked`` counting key limbs
+whose checks passed. The vector unit drives ``key_rel_t.released``, a count
+that starts at zero with each stream. The stream closes when ``released``
+reaches the step's burst count, or when the job is aborted, and the load
+engine then drops ``valid`` and raises ready.
+
+Each constant consumer (index 0 the vector unit, 1 the basis conversion
+unit) sends ``const_req_t`` under valid and ready, with the burst count of
+the padded block. Beats come back on that consumer's ``const_beat_t`` with
+the beat index within the block, at most one per cycle and without
+backpressure, followed by one ``done`` pulse once the trailer passed. An
+error of the block is reported by the load engine for the job, and no
+``done`` follows. Key and constant events carry the entry and attempt, and
+a unit ignores beats and counts of any other attempt.
 
 Seed writes
 -----------

@@ -34,6 +34,17 @@ module vz_load
   output logic                        desc_req_ready_o,
   output desc_beat_t                  desc_beat_o,
 
+  // key stream and constant blocks, tied off until their contexts are built
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  key_req_t                    key_req_i,
+  output logic                        key_req_ready_o,
+  output key_stat_t                   key_stat_o,
+  input  key_rel_t                    key_rel_i,
+  input  const_req_t  [NumConstDst-1:0] const_req_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic        [NumConstDst-1:0] const_req_ready_o,
+  output const_beat_t [NumConstDst-1:0] const_beat_o,
+
   // scratchpad write client
   output spad_wr_req_t                spad_wr_req_o,
   input  logic                        spad_wr_gnt_i,
@@ -639,6 +650,15 @@ module vz_load
       end
     end
   end
+
+  // ===========================================================================
+  // Key and constant contexts
+  // ===========================================================================
+
+  assign key_req_ready_o   = 1'b0;
+  assign key_stat_o        = '0;
+  assign const_req_ready_o = '0;
+  assign const_beat_o      = '0;
 
   // ===========================================================================
   // Assertions

@@ -50,6 +50,19 @@ package vz_pkg;
   localparam int unsigned SeedWords    = 256;
   localparam int unsigned SeedAddrW    = 14;
 
+  // vector, automorphism and basis conversion operands
+  localparam int unsigned TermW        = 4;
+  localparam int unsigned AutKW        = 17;
+  localparam int unsigned SrcCountW    = 7;
+  localparam int unsigned KeyPtrW      = 20;
+  localparam int unsigned ConstWords   = 4096;
+  localparam int unsigned ConstBursts  = ConstWords / 256;
+  localparam int unsigned ConstBurstW  = 5;
+  localparam int unsigned ConstBeatW   = 8;
+  localparam int unsigned NumConstDst  = 2;
+  localparam int unsigned ConstVmu     = 0;
+  localparam int unsigned ConstBcu     = 1;
+
   // AXI4 managers
   localparam int unsigned AxiPorts     = 4;
   localparam int unsigned AxiAddrW     = 48;
@@ -184,7 +197,8 @@ package vz_pkg;
     CauseScrubDed      = 8'd19,
     CauseModDed        = 8'd20,
     CauseCplWrite      = 8'd21,
-    CauseDescRead      = 8'd22
+    CauseDescRead      = 8'd22,
+    CauseConstDed      = 8'd23
   } cause_e;
 
   typedef enum logic [3:0] {
@@ -230,10 +244,11 @@ package vz_pkg;
   localparam int unsigned ErrBcu    = 7;
 
   // correctable ECC sources
-  localparam int unsigned NumEccSrc = 3;
+  localparam int unsigned NumEccSrc = 4;
   localparam int unsigned EccSpad   = 0;
   localparam int unsigned EccSeed   = 1;
   localparam int unsigned EccMod    = 2;
+  localparam int unsigned EccConst  = 3;
 
   // ===========================================================================
   // Descriptor layout
@@ -312,6 +327,52 @@ package vz_pkg;
     logic                granule_burst;
     step_common_t        common;
   } xfer_rec_t;
+
+  // vector unit step record
+  typedef struct packed {
+    logic [8:0][WordW-1:0] reserved;    // words 7..15
+    logic [15:0]         reserved6;     // word 6
+    logic [SlotW-1:0]    key_slots;
+    logic [SlotW-1:0]    key_slot;
+    logic [15:0]         reserved5;     // word 5
+    logic [15:0]         src_addr_hi;
+    logic [WordW-1:0]    src_addr_lo;   // word 4
+    logic [27:0]         reserved3;     // word 3
+    logic [TermW-1:0]    terms;
+    logic [SlotW-1:0]    slot_out2;     // word 2
+    logic [SlotW-1:0]    slot_out;
+    logic [SlotW-1:0]    slot_b;
+    logic [SlotW-1:0]    slot_a;
+    step_common_t        common;
+  } vmu_rec_t;
+
+  // automorphism step record
+  typedef struct packed {
+    logic [11:0][WordW-1:0] reserved;   // words 4..15
+    logic [14:0]         reserved3;     // word 3
+    logic [AutKW-1:0]    k;
+    logic [15:0]         reserved2;     // word 2
+    logic [SlotW-1:0]    slot_out;
+    logic [SlotW-1:0]    slot_in;
+    step_common_t        common;
+  } aut_rec_t;
+
+  // basis conversion step record
+  typedef struct packed {
+    logic [9:0][WordW-1:0] reserved;    // words 6..15
+    logic [15:0]         reserved5;     // word 5
+    logic [15:0]         const_addr_hi;
+    logic [WordW-1:0]    const_addr_lo; // word 4
+    logic [9:0]          reserved3b;    // word 3
+    logic [ModIdxW-1:0]  src_mod;
+    logic [8:0]          reserved3a;
+    logic [SrcCountW-1:0] src_count;
+    logic [7:0]          reserved2;     // word 2
+    logic [SlotW-1:0]    slot_tmp;
+    logic [SlotW-1:0]    slot_out;
+    logic [SlotW-1:0]    slot_in;
+    step_common_t        common;
+  } bcu_rec_t;
 
   // ===========================================================================
   // Records written to memory and read over APB
@@ -585,12 +646,60 @@ package vz_pkg;
     logic [ModIdxW-1:0] index;
   } seed_ded_t;
 
-  // key ring pointers between the load engine and the vector unit
+  // key stream, started by a VMU_MAC_KEY step in the load engine's key context
   typedef struct packed {
-    logic [JobW-1:0]  job;
-    logic [15:0]      landed;
-    logic [15:0]      released;
-  } key_ring_t;
+    logic                valid;
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [StepW-1:0]    step;
+    logic [QueueW-1:0]   queue;
+    logic [LogNW-1:0]    log_n;
+    logic [PageW-1:0]    region_base;
+    logic [SlotW-1:0]    region_slots;
+    logic [AxiAddrW-1:0] addr;
+    logic [LimbW-1:0]    limbs;
+    logic [TermW-1:0]    digits;
+    logic [ModIdxW-1:0]  first_mod;
+    logic [SlotW-1:0]    ring_slot;
+    logic [SlotW-1:0]    ring_slots;
+  } key_req_t;
+
+  // key ring state published by the load engine
+  typedef struct packed {
+    logic                valid;
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [KeyPtrW-1:0]  landed;
+    logic [LimbW-1:0]    checked;
+  } key_stat_t;
+
+  // key ring bursts released by the vector unit
+  typedef struct packed {
+    logic [KeyPtrW-1:0]  released;
+  } key_rel_t;
+
+  // constant block, fetched for a VMU_MULC or BCU step in the constant context
+  typedef struct packed {
+    logic                   valid;
+    logic [JobW-1:0]        job;
+    logic [AttemptW-1:0]    attempt;
+    logic [StepW-1:0]       step;
+    logic [QueueW-1:0]      queue;
+    logic [LogNW-1:0]       log_n;
+    logic [AxiAddrW-1:0]    addr;
+    logic [ConstBurstW-1:0] bursts;
+    logic [ModIdxW-1:0]     mod_index;
+  } const_req_t;
+
+  // constant beats in any order, then one done pulse once the trailer passed
+  typedef struct packed {
+    logic                  valid;
+    logic                  done;
+    logic [JobW-1:0]       job;
+    logic [AttemptW-1:0]   attempt;
+    logic [ConstBeatW-1:0] beat;
+    logic [AxiDataW-1:0]   data;
+  } const_beat_t;
 
   // scratchpad client ports (banks already skewed)
   typedef struct packed {

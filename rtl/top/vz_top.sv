@@ -23,12 +23,18 @@ module vz_top
   output logic                         irq_o
 );
 
-  localparam int unsigned NumRdClients = 2;
-  localparam int unsigned NumWrClients = 2;
+  localparam int unsigned NumRdClients = 5;
+  localparam int unsigned NumWrClients = 5;
   localparam int unsigned RdStore      = 0;
   localparam int unsigned RdNtt        = 1;
+  localparam int unsigned RdVmu        = 2;
+  localparam int unsigned RdAut        = 3;
+  localparam int unsigned RdBcu        = 4;
   localparam int unsigned WrLoad       = 0;
   localparam int unsigned WrNtt        = 1;
+  localparam int unsigned WrVmu        = 2;
+  localparam int unsigned WrAut        = 3;
+  localparam int unsigned WrBcu        = 4;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
                                                         (1 << ExecNtt));
 
@@ -87,6 +93,15 @@ module vz_top
   logic                          cpl_req_ready;
   cpl_rsp_t                      cpl_rsp;
 
+  // key stream and constant blocks
+  key_req_t                      key_req;
+  logic                          key_req_ready;
+  key_stat_t                     key_stat;
+  key_rel_t                      key_rel;
+  const_req_t  [NumConstDst-1:0] const_req;
+  logic        [NumConstDst-1:0] const_req_ready;
+  const_beat_t [NumConstDst-1:0] const_beat;
+
   // seed table
   seed_wr_t                      seed_wr;
   seed_ded_t                     seed_ded;
@@ -136,21 +151,6 @@ module vz_top
     assign b[p]        = axi_rsp_i[p].b;
     assign b_valid[p]  = axi_rsp_i[p].b_valid;
   end
-
-  // ===========================================================================
-  // Absent units
-  // ===========================================================================
-
-  for (genvar u = ExecVmu; u < NumExec; u++) begin : g_absent
-    assign step_ready[u] = 1'b0;
-    assign unit_prog[u]  = '0;
-    assign prog_query[u] = '0;
-    assign mod_rd_req[u] = '0;
-    assign unit_busy[u]  = '0;
-  end
-  assign err_event[ErrVmu] = '0;
-  assign err_event[ErrAut] = '0;
-  assign err_event[ErrBcu] = '0;
 
   // ===========================================================================
   // Command processor
@@ -224,6 +224,13 @@ module vz_top
     .desc_req_i       (desc_req),
     .desc_req_ready_o (desc_req_ready),
     .desc_beat_o      (desc_beat),
+    .key_req_i        (key_req),
+    .key_req_ready_o  (key_req_ready),
+    .key_stat_o       (key_stat),
+    .key_rel_i        (key_rel),
+    .const_req_i      (const_req),
+    .const_req_ready_o (const_req_ready),
+    .const_beat_o     (const_beat),
     .spad_wr_req_o    (spad_wr_req[WrLoad]),
     .spad_wr_gnt_i    (spad_wr_gnt[WrLoad]),
     .ar_o             (ar),
@@ -321,6 +328,98 @@ module vz_top
     .spad_rd_rsp_i (spad_rd_rsp[RdNtt]),
     .spad_wr_req_o (spad_wr_req[WrNtt]),
     .spad_wr_gnt_i (spad_wr_gnt[WrNtt])
+  );
+
+  // ===========================================================================
+  // Modular vector unit
+  // ===========================================================================
+
+  vz_vmu #(
+    .Cfg (Cfg)
+  ) u_vmu (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .step_cmd_i        (step_cmd),
+    .step_valid_i      (step_valid[ExecVmu]),
+    .step_ready_o      (step_ready[ExecVmu]),
+    .unit_prog_o       (unit_prog[ExecVmu]),
+    .prog_query_o      (prog_query[ExecVmu]),
+    .prog_count_i      (prog_count[ExecVmu]),
+    .mod_rd_req_o      (mod_rd_req[ExecVmu]),
+    .mod_rd_rsp_i      (mod_rd_rsp[ExecVmu]),
+    .abort_mask_i      (abort_mask),
+    .busy_o            (unit_busy[ExecVmu]),
+    .err_event_o       (err_event[ErrVmu]),
+    .key_req_o         (key_req),
+    .key_req_ready_i   (key_req_ready),
+    .key_stat_i        (key_stat),
+    .key_rel_o         (key_rel),
+    .const_req_o       (const_req[ConstVmu]),
+    .const_req_ready_i (const_req_ready[ConstVmu]),
+    .const_beat_i      (const_beat[ConstVmu]),
+    .spad_rd_req_o     (spad_rd_req[RdVmu]),
+    .spad_rd_gnt_i     (spad_rd_gnt[RdVmu]),
+    .spad_rd_rsp_i     (spad_rd_rsp[RdVmu]),
+    .spad_wr_req_o     (spad_wr_req[WrVmu]),
+    .spad_wr_gnt_i     (spad_wr_gnt[WrVmu])
+  );
+
+  // ===========================================================================
+  // Automorphism unit
+  // ===========================================================================
+
+  vz_aut #(
+    .Cfg (Cfg)
+  ) u_aut (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .step_cmd_i    (step_cmd),
+    .step_valid_i  (step_valid[ExecAut]),
+    .step_ready_o  (step_ready[ExecAut]),
+    .unit_prog_o   (unit_prog[ExecAut]),
+    .prog_query_o  (prog_query[ExecAut]),
+    .prog_count_i  (prog_count[ExecAut]),
+    .mod_rd_req_o  (mod_rd_req[ExecAut]),
+    .mod_rd_rsp_i  (mod_rd_rsp[ExecAut]),
+    .abort_mask_i  (abort_mask),
+    .busy_o        (unit_busy[ExecAut]),
+    .err_event_o   (err_event[ErrAut]),
+    .spad_rd_req_o (spad_rd_req[RdAut]),
+    .spad_rd_gnt_i (spad_rd_gnt[RdAut]),
+    .spad_rd_rsp_i (spad_rd_rsp[RdAut]),
+    .spad_wr_req_o (spad_wr_req[WrAut]),
+    .spad_wr_gnt_i (spad_wr_gnt[WrAut])
+  );
+
+  // ===========================================================================
+  // Basis conversion unit
+  // ===========================================================================
+
+  vz_bcu #(
+    .Cfg (Cfg)
+  ) u_bcu (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .step_cmd_i        (step_cmd),
+    .step_valid_i      (step_valid[ExecBcu]),
+    .step_ready_o      (step_ready[ExecBcu]),
+    .unit_prog_o       (unit_prog[ExecBcu]),
+    .prog_query_o      (prog_query[ExecBcu]),
+    .prog_count_i      (prog_count[ExecBcu]),
+    .mod_rd_req_o      (mod_rd_req[ExecBcu]),
+    .mod_rd_rsp_i      (mod_rd_rsp[ExecBcu]),
+    .abort_mask_i      (abort_mask),
+    .busy_o            (unit_busy[ExecBcu]),
+    .err_event_o       (err_event[ErrBcu]),
+    .const_req_o       (const_req[ConstBcu]),
+    .const_req_ready_i (const_req_ready[ConstBcu]),
+    .const_beat_i      (const_beat[ConstBcu]),
+    .ecc_corr_o        (ecc_corr[EccConst]),
+    .spad_rd_req_o     (spad_rd_req[RdBcu]),
+    .spad_rd_gnt_i     (spad_rd_gnt[RdBcu]),
+    .spad_rd_rsp_i     (spad_rd_rsp[RdBcu]),
+    .spad_wr_req_o     (spad_wr_req[WrBcu]),
+    .spad_wr_gnt_i     (spad_wr_gnt[WrBcu])
   );
 
   // ===========================================================================

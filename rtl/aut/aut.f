@@ -1,0 +1,1 @@
+rtl/aut/vz_aut.sv

@@ -1,0 +1,1 @@
+rtl/bcu/vz_bcu.sv

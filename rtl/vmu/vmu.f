@@ -1,0 +1,1 @@
+rtl/vmu/vz_vmu.sv
