@@ -1006,9 +1006,9 @@ module tb_vz_integrity;
     clr = '1;
     tick();
     ticks(3);
-    ecc = '{8'd3, 8'd200, 8'd1};
+    ecc = '{8'd0, 8'd3, 8'd200, 8'd1};
     tick();
-    ecc = '{8'd255, 8'd255, 8'd255};
+    ecc = '{8'd0, 8'd255, 8'd255, 8'd255};
     tick();
     // stale double errors still count
     job_event(ErrSpad, 30, 0, 6);
@@ -1019,7 +1019,7 @@ module tb_vz_integrity;
     expect_true(status.ecc_corr == 32'd969, "ecc corrected sum");
     expect_true(status.ecc_uncorr == 32'd3, "uncorrected errors");
     // an increment in the clear cycle gives zero
-    ecc          = '{8'd5, 8'd0, 8'd0};
+    ecc          = '{8'd0, 8'd5, 8'd0, 8'd0};
     clr.ecc_corr = 1'b1;
     job_event(ErrSpad, 30, 0, 6);
     clr.ecc_uncorr = 1'b1;
@@ -1027,11 +1027,11 @@ module tb_vz_integrity;
     ticks(4);
     expect_true(status.ecc_corr == 32'd0 && status.ecc_uncorr == 32'd0, "clear wins");
     // increments in flight before the clear are dropped too
-    ecc = '{8'd9, 8'd0, 8'd0};
+    ecc = '{8'd0, 8'd9, 8'd0, 8'd0};
     tick();
     clr.ecc_corr = 1'b1;
     tick();
-    ecc = '{8'd1, 8'd0, 8'd0};
+    ecc = '{8'd0, 8'd1, 8'd0, 8'd0};
     tick();
     ticks(4);
     expect_true(status.ecc_corr == 32'd1, "counts only after the clear");
