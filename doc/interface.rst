@@ -1405,7 +1405,8 @@ N, region base page and size in slots, the write window and the raw 16-word
 step record. Each unit queues commands internally.
 
 A unit reports a step's start (``unit_prog_t.start``, once per step, when it
-begins the step) and every limb finished (``unit_prog_t.limb``, in
+begins the step, which for the NTT unit is the first read of the step's first
+limb) and every limb finished (``unit_prog_t.limb``, in
 increasing limb order, only after every check of the limb passed). A unit
 that waits on a producer drives ``prog_query_t`` with the producer's job and
 step and reads, in the same cycle, the number of producer limbs finished in

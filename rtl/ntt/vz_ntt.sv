@@ -90,7 +90,6 @@ module vz_ntt
     .step_cmd_i      (step_cmd_i),
     .step_valid_i    (step_valid_i),
     .step_ready_o    (step_ready_o),
-    .start_o         (unit_prog_o.start),
     .prog_query_o    (prog_query_o),
     .prog_count_i    (prog_count_i),
     .mod_rd_req_o    (mod_rd_req_o),
@@ -181,6 +180,31 @@ module vz_ntt
     .gnt_base_o    (gnt_base),
     .gnt_quarter_o (gnt_quarter)
   );
+
+  // ===========================================================================
+  // Step start
+  // ===========================================================================
+
+  // A step starts with the first read of its first limb, not when it is taken
+  // for set-up, so a limb queued behind another job's last limb does not run
+  // down its watchdog.
+  step_tag_t start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q.valid <= gnt_valid && gnt_beat.first && (gnt_beat.beat == '0) &&
+                       (ctx[gnt_beat.ctx].limb == '0);
+      if (gnt_valid) begin
+        start_q.job     <= ctx[gnt_beat.ctx].job;
+        start_q.attempt <= ctx[gnt_beat.ctx].attempt;
+        start_q.step    <= ctx[gnt_beat.ctx].step;
+      end
+    end
+  end
+
+  assign unit_prog_o.start = start_q;
 
   // ===========================================================================
   // Beat sideband, by cycle after the grant

@@ -20,7 +20,6 @@ module vz_ntt_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                    step_valid_i,
   output logic                    step_ready_o,
-  output step_tag_t               start_o,
   output prog_query_t             prog_query_o,
   input  logic        [LimbW-1:0] prog_count_i,
   output mod_rd_req_t             mod_rd_req_o,
@@ -205,15 +204,10 @@ module vz_ntt_ctrl
     if (!rst_ni) begin
       cur_active_q <= 1'b0;
       cur_limb_q   <= '0;
-      start_o      <= '0;
     end else begin
-      start_o.valid <= take_step;
       if (take_step) begin
-        cur_active_q    <= 1'b1;
-        cur_limb_q      <= '0;
-        start_o.job     <= queue_q[head_q].job;
-        start_o.attempt <= queue_q[head_q].attempt;
-        start_o.step    <= queue_q[head_q].step;
+        cur_active_q <= 1'b1;
+        cur_limb_q   <= '0;
       end else if (cur_active_q && abort_q[cur_q.job]) begin
         cur_active_q <= 1'b0;
       end else if (limb_done) begin
