@@ -14,7 +14,7 @@ package vz_cmd_pkg;
   // ===========================================================================
 
   // verilog_format: off
-  localparam int unsigned NumRules   = 14;
+  localparam int unsigned NumRules   = 21;
   localparam int unsigned RuleW      = 8;
   localparam int unsigned BeatW      = 4;
   localparam int unsigned ExecW      = 3;

@@ -109,6 +109,9 @@ module vz_cmd_valid
   /* verilator lint_off UNUSEDSIGNAL */
   ntt_rec_t           ntt;
   xfer_rec_t          xfer;
+  vmu_rec_t           vmu;
+  aut_rec_t           aut;
+  bcu_rec_t           bcu;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [StepW-1:0]   step;
   logic               active;
@@ -121,6 +124,9 @@ module vz_cmd_valid
   assign cmn      = step_common_t'(beat_data_i[2*WordW-1:0]);
   assign ntt      = ntt_rec_t'(beat_data_i);
   assign xfer     = xfer_rec_t'(beat_data_i);
+  assign vmu      = vmu_rec_t'(beat_data_i);
+  assign aut      = aut_rec_t'(beat_data_i);
+  assign bcu      = bcu_rec_t'(beat_data_i);
   assign step     = beat_idx_i - 1'b1;
   assign active   = !is_hdr && (step < sh.step_count);
   assign op_unit  = vz_op_unit(cmn.opcode);
@@ -189,6 +195,153 @@ module vz_cmd_valid
                          (xfer.reserved2c != '0) || (xfer.reserved4 != '0) ||
                          (xfer.reserved13 != '0) || (xfer.reserved15 != '0);
 
+  // ===========================================================================
+  // Stage 1: vector, automorphism and conversion rules
+  // ===========================================================================
+
+  // verilog_format: off
+  localparam int unsigned SpanW    = 11;
+  localparam int unsigned ConstW   = 14;
+  localparam int unsigned SrcKibW  = 22;
+  // verilog_format: on
+
+  logic is_vmu;
+  logic is_aut;
+  logic is_bcu;
+  logic vmu_two;
+  logic vmu_terms;
+  logic vmu_key;
+  logic vmu_mulc;
+  logic bcu_ext;
+  logic bcu_rescale;
+  logic bcu_lincomb;
+
+  assign is_vmu      = (op_unit == {1'b1, ExecW'(ExecVmu)});
+  assign is_aut      = (cmn.opcode == OpAut);
+  assign is_bcu      = (op_unit == {1'b1, ExecW'(ExecBcu)});
+  assign vmu_two     = (cmn.opcode == OpVmuAdd) || (cmn.opcode == OpVmuSub) ||
+                       (cmn.opcode == OpVmuMul) || (cmn.opcode == OpVmuMac);
+  assign vmu_terms   = (cmn.opcode == OpVmuMac) || (cmn.opcode == OpVmuMacKey);
+  assign vmu_key     = (cmn.opcode == OpVmuMacKey);
+  assign vmu_mulc    = (cmn.opcode == OpVmuMulC);
+  assign bcu_ext     = (cmn.opcode == OpBcuExt);
+  assign bcu_rescale = (cmn.opcode == OpBcuRescale);
+  assign bcu_lincomb = (cmn.opcode == OpBcuLinComb);
+
+  function automatic logic span_past(input logic [SlotW-1:0] lo, input logic [SpanW-1:0] n,
+                                     input logic [SlotW-1:0] slots);
+    return ((SpanW + 1)'(lo) + (SpanW + 1)'(n) > (SpanW + 1)'(slots));
+  endfunction
+
+  function automatic logic span_overlap(input logic [SlotW-1:0] a, input logic [SpanW-1:0] na,
+                                        input logic [SlotW-1:0] b, input logic [SpanW-1:0] nb);
+    return ((SpanW + 1)'(a) < (SpanW + 1)'(b) + (SpanW + 1)'(nb)) &&
+           ((SpanW + 1)'(b) < (SpanW + 1)'(a) + (SpanW + 1)'(na));
+  endfunction
+
+  // vector operand spans
+  logic [SpanW-1:0] limbs;
+  logic [SpanW-1:0] vmu_opnd;
+  logic [SpanW-1:0] key_span;
+
+  assign limbs    = SpanW'(cmn.limb_count);
+  assign vmu_opnd = vmu_terms ? SpanW'(cmn.limb_count) * SpanW'(vmu.terms) : limbs;
+  assign key_span = SpanW'(vmu.key_slots);
+
+  logic vmu_past;
+  logic vmu_shape;
+
+  assign vmu_past = span_past(vmu.slot_a, vmu_opnd, sh.region_slots) ||
+                    (vmu_two && span_past(vmu.slot_b, vmu_opnd, sh.region_slots)) ||
+                    span_past(vmu.slot_out, limbs, sh.region_slots) ||
+                    (vmu_key && span_past(vmu.slot_out2, limbs, sh.region_slots)) ||
+                    (vmu_key && span_past(vmu.key_slot, key_span, sh.region_slots));
+
+  assign vmu_shape = (vmu_terms && (vmu.terms == '0)) || (!vmu_terms && (vmu.terms != '0)) ||
+                     (vmu_key && ((vmu.key_slots == '0) ||
+                                  span_overlap(vmu.key_slot, key_span, vmu.slot_a, vmu_opnd) ||
+                                  span_overlap(vmu.key_slot, key_span, vmu.slot_out, limbs) ||
+                                  span_overlap(vmu.key_slot, key_span, vmu.slot_out2, limbs) ||
+                                  span_overlap(vmu.slot_out2, limbs, vmu.slot_out, limbs)));
+
+  // automorphism
+  logic aut_past;
+  logic aut_bad;
+
+  assign aut_past = span_past(aut.slot_in, limbs, sh.region_slots) ||
+                    span_past(aut.slot_out, limbs, sh.region_slots);
+  assign aut_bad  = !aut.k[0] || (32'(aut.k) >= (32'd2 << sh.log_n)) ||
+                    span_overlap(aut.slot_out, limbs, aut.slot_in, limbs);
+
+  // basis conversion spans
+  logic [SpanW-1:0] bcu_in;
+  logic [SpanW-1:0] bcu_out;
+  logic [SpanW-1:0] bcu_src;
+
+  assign bcu_src = SpanW'(bcu.src_count);
+  assign bcu_in  = bcu_rescale ? limbs : bcu_src;
+  assign bcu_out = bcu_rescale ? limbs - SpanW'(1) : limbs;
+
+  logic bcu_past;
+  logic bcu_bad;
+
+  assign bcu_past = span_past(bcu.slot_in, bcu_in, sh.region_slots) ||
+                    span_past(bcu.slot_out, bcu_out, sh.region_slots) ||
+                    (bcu_ext && span_past(bcu.slot_tmp, bcu_src, sh.region_slots));
+
+  // constant block words and key material length
+  logic [ConstW-1:0]  const_words;
+  logic [ConstW-1:0]  const_bursts;
+  logic [SrcKibW-1:0] key_kib;
+  logic [SrcKibW-1:0] src_kib;
+
+  always_comb begin
+    const_words = '0;
+    case (cmn.opcode)
+      OpVmuMulC:    const_words = ConstW'({cmn.limb_count, 1'b0});
+      OpBcuExt:     const_words = ConstW'(bcu.src_count) * (ConstW'(cmn.limb_count) + ConstW'(1));
+      OpBcuLinComb: const_words = ConstW'(cmn.limb_count) * (ConstW'(bcu.src_count) + ConstW'(1));
+      OpBcuRescale: const_words = ConstW'(3) * (ConstW'(cmn.limb_count) - ConstW'(1));
+      default:      const_words = '0;
+    endcase
+  end
+
+  // every burst of a block or key limb has its trailer in the next KiB
+  assign const_bursts = (const_words + ConstW'(255)) >> 8;
+  assign key_kib      = ((SrcKibW'(cmn.limb_count) * SrcKibW'(vmu.terms)) << (sh.log_n - LogNW'(7))) +
+                        SrcKibW'(cmn.limb_count);
+  assign src_kib      = vmu_key ? key_kib : SrcKibW'(const_bursts) + 1'b1;
+
+  logic [WinW-1:0] src_base;
+  logic            has_src;
+
+  assign has_src  = vmu_mulc || vmu_key || is_bcu;
+  assign src_base = is_bcu ? WinW'({bcu.const_addr_hi, bcu.const_addr_lo}) :
+                             WinW'({vmu.src_addr_hi, vmu.src_addr_lo});
+
+  assign bcu_bad  = ((bcu_ext || bcu_lincomb) && (bcu.src_count == '0)) ||
+                    (bcu_rescale && (bcu.src_count != '0)) ||
+                    (32'(const_words) > ConstWords) ||
+                    span_overlap(bcu.slot_out, bcu_out, bcu.slot_in, bcu_in) ||
+                    (bcu_ext && (span_overlap(bcu.slot_tmp, bcu_src, bcu.slot_in, bcu_in) ||
+                                 span_overlap(bcu.slot_tmp, bcu_src, bcu.slot_out, bcu_out)));
+
+  logic vmu_reserved;
+  logic aut_reserved;
+  logic bcu_reserved;
+
+  assign vmu_reserved = (vmu.reserved != '0) || (vmu.reserved6 != '0) ||
+                        (vmu.reserved5 != '0) || (vmu.reserved3 != '0) ||
+                        (!vmu_two && (vmu.slot_b != '0)) ||
+                        (!vmu_key && ((vmu.slot_out2 != '0) || (vmu.key_slot != '0) ||
+                                      (vmu.key_slots != '0))) ||
+                        (!vmu_key && !vmu_mulc && ({vmu.src_addr_hi, vmu.src_addr_lo} != '0));
+  assign aut_reserved = (aut.reserved != '0) || (aut.reserved3 != '0) || (aut.reserved2 != '0);
+  assign bcu_reserved = (bcu.reserved != '0) || (bcu.reserved5 != '0) ||
+                        (bcu.reserved3b != '0) || (bcu.reserved3a != '0) ||
+                        (bcu.reserved2 != '0) ||
+                        (!bcu_ext && ((bcu.slot_tmp != '0) || (bcu.src_mod != '0)));
+
   logic [NumRules:6] step_fail;
   logic [ModEndW-1:0] mod_end;
 
@@ -215,7 +368,15 @@ module vz_cmd_valid
         quad_bad(xfer.reg_mode, xfer.reg_rc_bits, xfer.reg_index, xfer.reg_incr, xfer.reg_mod_len);
     end
     step_fail[13] = cmn_reserved || (is_ntt && ntt_reserved) ||
-                    (is_xfer && (xfer_reserved || (xfer.mem_base_lo[9:0] != '0)));
+                    (is_xfer && (xfer_reserved || (xfer.mem_base_lo[9:0] != '0))) ||
+                    (is_vmu && vmu_reserved) || (is_aut && aut_reserved) ||
+                    (is_bcu && bcu_reserved);
+    step_fail[15] = (is_vmu && vmu_past) || (is_aut && aut_past) || (is_bcu && bcu_past);
+    step_fail[16] = is_vmu && vmu_shape;
+    step_fail[18] = is_aut && aut_bad;
+    step_fail[19] = is_bcu && bcu_bad;
+    step_fail[20] = bcu_rescale && (cmn.limb_count == LimbW'(1));
+    step_fail[21] = (vmu_terms || is_bcu) && cmn.has_producer && !cmn.sync_whole;
   end
 
   // moduli usable at the descriptor's log N
@@ -244,6 +405,13 @@ module vz_cmd_valid
     logic [NumModuli-1:0] mod_ok;
     logic [WinW-1:0]      ext_base;
     logic [WinW-1:0]      ext_end;
+    logic                 has_src;
+    logic                 src_unaligned;
+    logic [WinW-1:0]      src_base;
+    logic [SrcKibW-1:0]   src_kib;
+    logic                 src_mods;
+    logic [ModIdxW-1:0]   src_mod;
+    logic [ModEndW-1:0]   src_mod_end;
     logic [WinW-1:0]      win_base;
     logic [WinW-1:0]      win_end;
     step_info_t           info;
@@ -265,6 +433,13 @@ module vz_cmd_valid
     s1_d.mod_ok          = mod_ok;
     s1_d.ext_base        = ext_base;
     s1_d.ext_end         = ext_end;
+    s1_d.has_src         = has_src;
+    s1_d.src_unaligned   = (src_base[9:0] != '0);
+    s1_d.src_base        = src_base;
+    s1_d.src_kib         = src_kib;
+    s1_d.src_mods        = bcu_ext;
+    s1_d.src_mod         = bcu.src_mod;
+    s1_d.src_mod_end     = ModEndW'(bcu.src_mod) + ModEndW'(bcu.src_count);
     s1_d.win_base        = sh.win_base;
     s1_d.win_end         = sh.win_end;
     s1_d.info.unit       = op_unit[ExecW-1:0];
@@ -302,14 +477,32 @@ module vz_cmd_valid
   // ===========================================================================
 
   logic [NumModuli-1:0] mod_range;
+  logic [NumModuli-1:0] src_range;
   logic                 mod_fail;
+  logic                 src_mod_fail;
   logic                 ext_fail;
+  logic [WinW-1:0]      src_end;
+  logic                 src_fail;
 
   for (genvar m = 0; m < NumModuli; m++) begin : g_mod_range
     assign mod_range[m] = (ModEndW'(m) >= ModEndW'(s1_q.first_mod)) && (ModEndW'(m) < s1_q.mod_end);
   end
 
+  for (genvar m = 0; m < NumModuli; m++) begin : g_src_range
+    assign src_range[m] = (ModEndW'(m) >= ModEndW'(s1_q.src_mod)) &&
+                          (ModEndW'(m) < s1_q.src_mod_end);
+  end
+
   assign mod_fail = (s1_q.mod_end > ModEndW'(NumModuli)) || ((mod_range & ~s1_q.mod_ok) != '0);
+  assign src_mod_fail = s1_q.src_mods && ((s1_q.src_mod_end > ModEndW'(NumModuli)) ||
+                                          ((src_range & ~s1_q.mod_ok) != '0));
+
+  // key material and constant blocks stay below 2^48 and clear of the window
+  assign src_end  = s1_q.src_base + WinW'({s1_q.src_kib, 10'b0});
+  assign src_fail = s1_q.has_src &&
+                    (s1_q.src_unaligned || (src_end > WinW'(64'h1 << AxiAddrW)) ||
+                     ((s1_q.win_end != s1_q.win_base) && (s1_q.src_base < s1_q.win_end) &&
+                      (s1_q.win_base < src_end)));
   assign ext_fail = s1_q.is_load && (s1_q.ext_end != s1_q.ext_base) &&
                     (s1_q.win_end != s1_q.win_base) &&
                     (s1_q.ext_base < s1_q.win_end) && (s1_q.win_base < s1_q.ext_end);
@@ -339,6 +532,8 @@ module vz_cmd_valid
     if (s1_q.active) begin
       s2_d.fail[8]  = mod_fail;
       s2_d.fail[14] = ext_fail;
+      s2_d.fail[17] = src_fail;
+      s2_d.fail[19] = s1_q.fail[19] || src_mod_fail;
     end
   end
 
