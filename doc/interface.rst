@@ -553,7 +553,8 @@ An automorphism record holds SLOT_IN [7:0] and SLOT_OUT [15:8] in word 2 and
 the odd index K [16:0], below 2N, in word 3. Limb i is read from
 SLOT_IN + i and written to SLOT_OUT + i. Words 4 to 15 are reserved.
 
-A basis conversion record is listed below.
+A basis conversion record is listed below. Fields that an opcode does not
+use must be zero.
 
 .. list-table:: Basis conversion record
    :header-rows: 1
@@ -789,7 +790,7 @@ with status INVALID and that rule number, without being admitted.
        RC_BITS 0
    * - 13
      - a LOAD or STORE MEM_BASE is not 1 KiB aligned, or a reserved field of
-       a step record is not zero
+       a step record, or a field that its opcode does not use, is not zero
    * - 14
      - a LOAD extent overlaps the write window
    * - 15
@@ -809,8 +810,8 @@ with status INVALID and that rule number, without being admitted.
      - an automorphism step's K is even or not below 2N, or its output range
        overlaps its input range
    * - 19
-     - a basis conversion step has SRC_COUNT 0 (BCU_EXT, BCU_LINCOMB) or not
-       0 (BCU_RESCALE), source moduli that fail rule 8 (BCU_EXT), a constant
+     - a basis conversion step has SRC_COUNT 0 or above 64 (BCU_EXT,
+       BCU_LINCOMB) or not 0 (BCU_RESCALE), source moduli that fail rule 8 (BCU_EXT), a constant
        block over 4,096 words, an output range overlapping its input range,
        or a temporary range overlapping its input or output range (BCU_EXT)
    * - 20
@@ -1516,7 +1517,9 @@ the beat index within the block, at most one per cycle and without
 backpressure, followed by one ``done`` pulse once the trailer passed. An
 error of the block is reported by the load engine for the job, and no
 ``done`` follows. Key and constant events carry the entry and attempt, and
-a unit ignores beats and counts of any other attempt.
+a unit ignores beats and counts of any other attempt. Errors of a key
+stream or a constant block are load events (unit 2) whose STEP is the
+consuming step and whose LIMB is the key limb, or 0 for a constant block.
 
 Seed writes
 -----------

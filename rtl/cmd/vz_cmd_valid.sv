@@ -319,7 +319,8 @@ module vz_cmd_valid
   assign src_base = is_bcu ? WinW'({bcu.const_addr_hi, bcu.const_addr_lo}) :
                              WinW'({vmu.src_addr_hi, vmu.src_addr_lo});
 
-  assign bcu_bad  = ((bcu_ext || bcu_lincomb) && (bcu.src_count == '0)) ||
+  assign bcu_bad  = ((bcu_ext || bcu_lincomb) &&
+                     ((bcu.src_count == '0) || (bcu.src_count > SrcCountW'(MaxLimbs)))) ||
                     (bcu_rescale && (bcu.src_count != '0)) ||
                     (32'(const_words) > ConstWords) ||
                     span_overlap(bcu.slot_out, bcu_out, bcu.slot_in, bcu_in) ||
