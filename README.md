@@ -94,7 +94,7 @@ Each figure below names the make target that measured it.
 | Scratchpad longest wait for a grant | bounded | 3 cycles | `make test-spad` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| Top-level cases against the reference model | | 85 passed, 0 failed, 3 known failures (listed below) | `make test-top` |
+| Top-level cases against the reference model | | 85 passed, 0 failed, 2 known failures (listed below) | `make test-top` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% each | lines 4,046 of 4,046 (100%), branches 1,207 of 1,210 (99.8%) | `make coverage` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 passed, 0 failed | `make formal` |
 
@@ -123,11 +123,6 @@ with its reason.
   a later job writes the same window; the specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule.
-* The NTT unit reports a step's start when it takes the step for twiddle
-  set-up, up to one limb before the step's passes begin, so a job queued
-  behind another job's last NTT limb counts that wait against its watchdog.
-  `queues:wdog_queued` (`make test-top`, 3,000-cycle budget) retires OK only
-  after one WATCHDOG retry and stays in the suite as a known failure.
 * `make synth` of the whole design (over 3 million cells, scratchpad banks
   as black boxes) did not finish: Yosys passed elaboration and coarse
   synthesis and was stopped at 14 GB during technology mapping after 38
