@@ -7,3 +7,4 @@ rtl/common/vz_secded_dec.sv
 rtl/common/vz_agu.sv
 rtl/common/vz_modmul_mul16.sv
 rtl/common/vz_modmul.sv
+rtl/common/vz_csum_reduce.sv

@@ -5,7 +5,6 @@ rtl/load/vz_load_burst.sv
 rtl/load/vz_load_port.sv
 rtl/load/vz_load_sum.sv
 rtl/load/vz_load_limbs.sv
-rtl/load/vz_load_reduce.sv
 rtl/load/vz_load_spadwr.sv
 rtl/load/vz_load_err.sv
 rtl/load/vz_load.sv

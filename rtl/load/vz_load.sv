@@ -493,13 +493,16 @@ module vz_load
     .quiet_o      (limb_quiet)
   );
 
-  vz_load_reduce u_reduce (
+  vz_csum_reduce #(
+    .SumW (AccW),
+    .TagW (EntryW)
+  ) u_reduce (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .in_valid_i  (red_go),
     .in_ready_o  (red_ready),
     .in_tag_i    (red_entry),
-    .in_x_i      (red_acc),
+    .in_sum_i    (red_acc),
     .in_q_i      (red_q),
     .in_mu_i     (red_mu),
     .in_k_i      (red_k),

@@ -76,10 +76,10 @@ module vz_store_csum
   logic [NumAcc-1:0]                 taken;
   logic [AccW-1:0]                   red_sel;
   logic                              red_start;
-  logic                              red_busy;
+  logic                              red_ready;
   logic                              red_done;
+  logic [AccW-1:0]                   red_acc;
   logic [WordW-1:0]                  red_r;
-  logic [AccW-1:0]                   red_acc_q;
 
   // a trailer dropped by the fence frees its accumulator like a sent one
   always_comb begin
@@ -105,7 +105,7 @@ module vz_store_csum
     end
   end
 
-  assign red_start = |ready && !red_busy;
+  assign red_start = |ready && red_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +116,6 @@ module vz_store_csum
       reducing_q <= '0;
       expect_q   <= '0;
       got_q      <= '0;
-      red_acc_q  <= '0;
     end else begin
       for (int a = 0; a < NumAcc; a++) begin
         if (open_i.valid && (open_i.acc == AccW'(a))) begin
@@ -142,11 +141,10 @@ module vz_store_csum
 
       if (red_start) begin
         reducing_q[red_sel] <= 1'b1;
-        red_acc_q           <= red_sel;
       end
       if (red_done) begin
-        reducing_q[red_acc_q] <= 1'b0;
-        done_q[red_acc_q]     <= 1'b1;
+        reducing_q[red_acc] <= 1'b0;
+        done_q[red_acc]     <= 1'b1;
       end
     end
   end
@@ -162,7 +160,7 @@ module vz_store_csum
       end
     end
     if (red_done) begin
-      checksum_q[red_acc_q] <= red_r;
+      checksum_q[red_acc] <= red_r;
     end
   end
 
@@ -170,17 +168,22 @@ module vz_store_csum
   // Reduction
   // ===========================================================================
 
-  vz_store_reduce u_reduce (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (red_start),
-    .sum_i   (sum_q[red_sel]),
-    .q_i     (mod_q[red_sel].q),
-    .mu_i    (mod_q[red_sel].mu),
-    .k_i     (mod_q[red_sel].k),
-    .busy_o  (red_busy),
-    .done_o  (red_done),
-    .r_o     (red_r)
+  vz_csum_reduce #(
+    .SumW (CsumW),
+    .TagW (AccW)
+  ) u_reduce (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (red_start),
+    .in_ready_o  (red_ready),
+    .in_tag_i    (red_sel),
+    .in_sum_i    (sum_q[red_sel]),
+    .in_q_i      (mod_q[red_sel].q),
+    .in_mu_i     (mod_q[red_sel].mu),
+    .in_k_i      (mod_q[red_sel].k),
+    .out_valid_o (red_done),
+    .out_tag_o   (red_acc),
+    .out_r_o     (red_r)
   );
 
   always_comb begin

@@ -1,12 +1,12 @@
 // =============================================================================
-// vz_load_reduce.sv : Barrett reduction of a 64-bit checksum sum
+// vz_csum_reduce.sv : pipelined Barrett reduction of a checksum sum
 // =============================================================================
 
-module vz_load_reduce
+module vz_csum_reduce
   import vz_pkg::*;
-  import vz_load_pkg::*;
 #(
-  parameter int unsigned TagW = EntryW
+  parameter int unsigned SumW = 64,
+  parameter int unsigned TagW = 1
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -14,10 +14,10 @@ module vz_load_reduce
   input  logic             in_valid_i,
   output logic             in_ready_o,
   input  logic [TagW-1:0]  in_tag_i,
-  input  logic [AccW-1:0]  in_x_i,
+  input  logic [SumW-1:0]  in_sum_i,
   input  logic [WordW-1:0] in_q_i,
-  input  logic [MuW-1:0]   in_mu_i,
-  input  logic [KW-1:0]    in_k_i,
+  input  logic [WordW:0]   in_mu_i,
+  input  logic [5:0]       in_k_i,
 
   output logic             out_valid_o,
   output logic [TagW-1:0]  out_tag_o,
@@ -26,27 +26,34 @@ module vz_load_reduce
 
   // The sum is folded in 16-bit digits from the top, r = (r * 2^16 + d) mod q.
   // With r < q < 2^k each step reduces a value below 2^(k+16) <= 2^(2k-1),
-  // inside the range of one Barrett step with mu = floor(2^(2k) / q). The top
-  // digit is below 2^16 < q, so three steps finish the 64-bit sum. A token
-  // runs the six-stage step three times, and new sums enter in the slots that
+  // inside the range of one Barrett step with mu = floor(2^(2k) / q), so q
+  // must exceed 2^16. The first step takes the top two digits. A token runs
+  // the six-stage step once per step, and new sums enter in the slots that
   // no token recirculates into.
   // verilog_format: off
   localparam int unsigned DigitW = 16;
+  localparam int unsigned Steps  = (SumW - DigitW) / DigitW;
+  localparam int unsigned PassW  = (Steps > 1) ? $clog2(Steps) : 1;
   localparam int unsigned VW     = WordW + DigitW;
-  localparam int unsigned RestW  = AccW - WordW;
+  localparam int unsigned RestW  = SumW - WordW;
+  localparam int unsigned MuW    = WordW + 1;
+  localparam int unsigned KW     = 6;
   localparam int unsigned AW     = DigitW + 1;
   localparam int unsigned MuLoW  = 17;
   localparam int unsigned BW     = AW + MuW;
   localparam int unsigned TW     = AW + 1;
   localparam int unsigned TqW    = TW + DigitW;
   localparam int unsigned R1W    = WordW + 3;
-  localparam int unsigned Steps  = 3;
   // verilog_format: on
+
+  if ((SumW % DigitW != 0) || (SumW < WordW + 2 * DigitW)) begin : gen_width_check
+    $error("vz_csum_reduce: SumW must be a multiple of 16 and at least 64");
+  end
 
   typedef struct packed {
     logic             valid;
     logic [TagW-1:0]  tag;
-    logic [1:0]       step;
+    logic [PassW-1:0] pass;
     logic [RestW-1:0] rest;
     logic [WordW-1:0] q;
     logic [MuW-1:0]   mu;
@@ -78,21 +85,23 @@ module vz_load_reduce
   // Entry
   // ===========================================================================
 
-  // the input is registered first to keep the lookup of the sum off the shifter
+  // the input is registered first to keep the caller's selection off the shifter
   logic             buf_valid_q;
   logic [TagW-1:0]  buf_tag_q;
-  logic [AccW-1:0]  buf_x_q;
+  logic [SumW-1:0]  buf_sum_q;
   logic [WordW-1:0] buf_q_q;
   logic [MuW-1:0]   buf_mu_q;
   logic [KW-1:0]    buf_k_q;
+  logic             accept;
 
-  assign recirc     = t6_q.valid && (t6_q.step != 2'(Steps - 1));
+  assign recirc     = t6_q.valid && (t6_q.pass != PassW'(Steps - 1));
   assign in_ready_o = !buf_valid_q;
+  assign accept     = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_valid_q <= 1'b0;
-    end else if (in_valid_i && in_ready_o) begin
+    end else if (accept) begin
       buf_valid_q <= 1'b1;
     end else if (!recirc) begin
       buf_valid_q <= 1'b0;
@@ -100,9 +109,9 @@ module vz_load_reduce
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_valid_i && in_ready_o) begin
+    if (accept) begin
       buf_tag_q <= in_tag_i;
-      buf_x_q   <= in_x_i;
+      buf_sum_q <= in_sum_i;
       buf_q_q   <= in_q_i;
       buf_mu_q  <= in_mu_i;
       buf_k_q   <= in_k_i;
@@ -114,8 +123,8 @@ module vz_load_reduce
     if (recirc) begin
       entry.valid = 1'b1;
       entry.tag   = t6_q.tag;
-      entry.step  = t6_q.step + 1'b1;
-      entry.rest  = {t6_q.rest[RestW-DigitW-1:0], DigitW'(0)};
+      entry.pass  = t6_q.pass + 1'b1;
+      entry.rest  = t6_q.rest << DigitW;
       entry.q     = t6_q.q;
       entry.mu    = t6_q.mu;
       entry.k     = t6_q.k;
@@ -123,12 +132,12 @@ module vz_load_reduce
     end else begin
       entry.valid = buf_valid_q;
       entry.tag   = buf_tag_q;
-      entry.step  = '0;
-      entry.rest  = buf_x_q[RestW-1:0];
+      entry.pass  = '0;
+      entry.rest  = buf_sum_q[RestW-1:0];
       entry.q     = buf_q_q;
       entry.mu    = buf_mu_q;
       entry.k     = buf_k_q;
-      entry.v     = {WordW'(buf_x_q[AccW-1-:DigitW]), buf_x_q[AccW-DigitW-1-:DigitW]};
+      entry.v     = {WordW'(buf_sum_q[SumW-1-:DigitW]), buf_sum_q[SumW-DigitW-1-:DigitW]};
     end
   end
 
@@ -136,10 +145,10 @@ module vz_load_reduce
   // Barrett step
   // ===========================================================================
 
-  logic [BW-1:0]    b;
-  logic [R1W-1:0]   tq;
-  logic [R1W:0]     minus_q;
-  logic [R1W:0]     minus_2q;
+  logic [BW-1:0]  b;
+  logic [R1W-1:0] tq;
+  logic [R1W:0]   minus_q;
+  logic [R1W:0]   minus_2q;
 
   assign b        = (BW'(mul_hi_q) << MuLoW) + BW'(mul_lo_q);
   assign tq       = R1W'((TqW + DigitW)'(tq_hi_q) << DigitW) + R1W'(tq_lo_q);
@@ -179,7 +188,7 @@ module vz_load_reduce
     end
   end
 
-  assign out_valid_o = t6_q.valid && (t6_q.step == 2'(Steps - 1));
+  assign out_valid_o = t6_q.valid && (t6_q.pass == PassW'(Steps - 1));
   assign out_tag_o   = t6_q.tag;
   assign out_r_o     = r_q;
 
@@ -195,14 +204,17 @@ module vz_load_reduce
   a_in_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown(in_valid_i));
 
-  a_in_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    in_valid_i |-> in_ready_o);
+  a_modulus: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept |-> in_q_i[0] && (in_q_i > 32'h0001_0000) && (in_k_i > 6'd16) && (in_k_i <= 6'd32));
 
   a_buffer_drains: assert property (@(posedge clk_i) disable iff (!rst_ni)
     buf_valid_q && !recirc |=> !buf_valid_q);
 
+  a_barrett_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    t5_q.valid |-> r1_q < 3 * R1W'(t5_q.q));
+
   a_result_reduced: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    t6_q.valid && (t6_q.k >= KW'(17)) && (t6_q.q > 32'h10000) |-> r_q < t6_q.q);
+    t6_q.valid |-> r_q < t6_q.q);
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on
