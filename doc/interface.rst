@@ -1101,8 +1101,10 @@ landed, and returns it by advancing ``key_rel_t.released`` after its last
 read of that burst. The load engine issues burst b only while
 ``b < released + R``. The unit reports result limb i finished only after
 key limb i passed its checks. The key context serves one step at a time
-and is free again once every burst is released or the job is aborted, so a
-key stream never holds a context that a LOAD needs.
+and is free again once every burst is released and every key limb has
+passed its checks, or once the job is aborted and the stream's reads have
+completed, so a key stream never holds a context that a LOAD needs. At most
+64 bursts of a stream are issued beyond the landed count.
 
 Constant blocks
 ---------------
@@ -1504,9 +1506,12 @@ ready; ready is high while the key context is free. ``key_stat_t`` is valid
 while the stream of that job and attempt is open, with ``landed`` counting
 bursts written into the ring in order and ``checked`` counting key limbs
 whose checks passed. The vector unit drives ``key_rel_t.released``, a count
-that starts at zero with each stream. The stream closes when ``released``
-reaches the step's burst count, or when the job is aborted, and the load
-engine then drops ``valid`` and raises ready.
+that is zero when the request is taken and never exceeds ``landed``. The
+stream closes when ``released`` reaches the step's burst count and
+``checked`` the step's limb count, or when the job is aborted, and the load
+engine then drops ``valid``. Ready rises again once the reads of the stream
+have completed, so a retried attempt waits for the reads of the aborted
+one.
 
 Each constant consumer (index 0 the vector unit, 1 the basis conversion
 unit) sends ``const_req_t`` under valid and ready, with the burst count of
@@ -1514,7 +1519,8 @@ the padded block. Beats come back on that consumer's ``const_beat_t`` with
 the beat index within the block, at most one per cycle and without
 backpressure, followed by one ``done`` pulse once the trailer passed. An
 error of the block is reported by the load engine for the job, and no
-``done`` follows. Key and constant events carry the entry and attempt, and
+``done`` follows. A beat whose read returned an error response is not
+delivered. Key and constant events carry the entry and attempt, and
 a unit ignores beats and counts of any other attempt.
 
 Seed writes

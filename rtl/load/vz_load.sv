@@ -34,14 +34,12 @@ module vz_load
   output logic                        desc_req_ready_o,
   output desc_beat_t                  desc_beat_o,
 
-  // key stream and constant blocks, tied off until their contexts are built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // key stream and constant blocks
   input  key_req_t                    key_req_i,
   output logic                        key_req_ready_o,
   output key_stat_t                   key_stat_o,
   input  key_rel_t                    key_rel_i,
   input  const_req_t  [NumConstDst-1:0] const_req_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic        [NumConstDst-1:0] const_req_ready_o,
   output const_beat_t [NumConstDst-1:0] const_beat_o,
 
@@ -170,6 +168,12 @@ module vz_load
   load_step_t [NumCtx-1:0]               ctx_step;
   logic       [NumCtx-1:0]               ctx_run;
   logic       [NumCtx-1:0]               ctx_halt;
+  logic       [NumErrCtx-1:0]            err_halt;
+  logic       [NumErrCtx-1:0]            err_idle;
+  load_err_t                             key_err;
+  load_err_t                             const_err;
+  logic       [NumErrCtx-1:0]            err_take;
+  load_tag_t  [NumErrCtx-1:0]            err_tag;
   logic       [NumCtx-1:0]               ctx_quiet;
   logic       [NumCtx-1:0]               ctx_drop;
   logic       [NumCtx-1:0]               prod_valid;
@@ -187,7 +191,7 @@ module vz_load
   logic       [NumStreams-1:0]           bpending;
   logic       [NumStreams-1:0]           balloc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [NumCtx-1:0][3:0]          trk_dec;
+  logic       [NumErrCtx-1:0][3:0]       trk_dec;
   logic       [NumCtx-1:0][LimbW-1:0]    rep_limb;
   logic       [NumCtx-1:0]               rep;
   logic       [NumCtx-1:0]               limb_quiet;
@@ -223,6 +227,17 @@ module vz_load
 
     assign bdrop[c]     = ctx_drop[c];
     assign ctx_quiet[c] = limb_quiet[c] && !bpending[c];
+    assign ctx_halt[c]  = err_halt[c];
+    assign err_take[c]  = ctx_take[c];
+    assign err_idle[c]  = ctx_idle[c];
+
+    always_comb begin
+      err_tag[c]             = '0;
+      err_tag[c].job         = ctx_step[c].job;
+      err_tag[c].attempt     = ctx_step[c].attempt;
+      err_tag[c].step        = ctx_step[c].step;
+      err_tag[c].queue_index = ctx_step[c].queue_index;
+    end
   end
 
   // ===========================================================================
@@ -281,6 +296,7 @@ module vz_load
   load_sum_in_t  [AxiPorts-1:0]              sum_in;
   load_trl_t     [AxiPorts-1:0]              trl;
   load_err_t     [AxiPorts-1:0]              port_err;
+  load_side_t    [AxiPorts-1:0]              side;
   logic          [AxiPorts-1:0][1:0]         head_valid_p;
   load_beat_t    [AxiPorts-1:0][1:0]         head_beat;
   logic          [AxiPorts-1:0][1:0]         pop;
@@ -330,6 +346,7 @@ module vz_load
       .sum_o          (sum_in[p]),
       .trl_o          (trl[p]),
       .err_o          (port_err[p]),
+      .side_o         (side[p]),
       .head_valid_o   (head_valid_p[p]),
       .head_o         (head_beat[p]),
       .pop_i          (pop[p])
@@ -350,7 +367,7 @@ module vz_load
   // tracker releases per context
   always_comb begin
     trk_dec = '0;
-    for (int unsigned c = 0; c < NumCtx; c++) begin
+    for (int unsigned c = 0; c < NumErrCtx; c++) begin
       for (int unsigned p = 0; p < AxiPorts; p++) begin
         if (skip_free[p] && (skip_stream[p] == StreamW'(c))) begin
           trk_dec[c] = trk_dec[c] + 1'b1;
@@ -366,20 +383,33 @@ module vz_load
   // Modulus lookups
   // ===========================================================================
 
-  // one lookup per cycle, the answer arrives two cycles after the choice
+  // One lookup per cycle, the answer arrives two cycles after the choice.
+  // The key and constant contexts look up once per key limb or block, so
+  // they go first and the LOAD contexts rotate behind them.
   typedef struct packed {
     logic               valid;
-    logic [CtxW-1:0]    ctx;
+    logic [StreamW-1:0] ctx;
     logic [LimbW-1:0]   limb;
     logic [ModIdxW-1:0] mod_index;
   } lookup_t;
 
-  logic [CtxW-1:0] open_rr_q;
-  logic            open_any;
-  logic [CtxW-1:0] open_pick;
-  lookup_t         lookup_q;
-  lookup_t         answer_q;
-  load_err_t       mod_err;
+  logic [CtxW-1:0]    open_rr_q;
+  logic               open_any;
+  logic [CtxW-1:0]    open_pick;
+  logic               key_open_req;
+  logic [ModIdxW-1:0] key_open_mod;
+  logic [LimbW-1:0]   key_open_limb;
+  logic               key_open_gnt;
+  logic               key_open_done;
+  logic               const_open_req;
+  logic [ModIdxW-1:0] const_open_mod;
+  logic               const_open_gnt;
+  logic               const_open_done;
+  logic               side_open;
+  lookup_t            lookup_q;
+  lookup_t            answer_q;
+  logic               answer_ctx;
+  load_err_t          mod_err;
 
   always_comb begin
     logic [CtxW-1:0] idx;
@@ -394,14 +424,21 @@ module vz_load
     end
   end
 
+  assign side_open       = key_open_req || const_open_req;
+  assign key_open_gnt    = key_open_req;
+  assign const_open_gnt  = const_open_req && !key_open_req;
+  assign answer_ctx      = answer_q.valid && (answer_q.ctx < StreamW'(NumCtx));
+  assign key_open_done   = answer_q.valid && (answer_q.ctx == StreamW'(KeyStream));
+  assign const_open_done = answer_q.valid && (answer_q.ctx == StreamW'(ConstStream));
+
   always_comb begin
     open_gnt  = '0;
     open_done = '0;
-    if (open_any) begin
+    if (open_any && !side_open) begin
       open_gnt[open_pick] = 1'b1;
     end
-    if (answer_q.valid) begin
-      open_done[answer_q.ctx] = 1'b1;
+    if (answer_ctx) begin
+      open_done[answer_q.ctx[CtxW-1:0]] = 1'b1;
     end
   end
 
@@ -411,14 +448,24 @@ module vz_load
       lookup_q  <= '0;
       answer_q  <= '0;
     end else begin
-      if (open_any) begin
+      if (open_any && !side_open) begin
         open_rr_q <= open_pick + 1'b1;
       end
-      lookup_q.valid     <= open_any;
-      lookup_q.ctx       <= open_pick;
-      lookup_q.limb      <= open_limb[open_pick];
-      lookup_q.mod_index <= open_mod[open_pick];
-      answer_q           <= lookup_q;
+      lookup_q.valid <= open_any || side_open;
+      if (key_open_req) begin
+        lookup_q.ctx       <= StreamW'(KeyStream);
+        lookup_q.limb      <= key_open_limb;
+        lookup_q.mod_index <= key_open_mod;
+      end else if (const_open_req) begin
+        lookup_q.ctx       <= StreamW'(ConstStream);
+        lookup_q.limb      <= '0;
+        lookup_q.mod_index <= const_open_mod;
+      end else begin
+        lookup_q.ctx       <= StreamW'(open_pick);
+        lookup_q.limb      <= open_limb[open_pick];
+        lookup_q.mod_index <= open_mod[open_pick];
+      end
+      answer_q <= lookup_q;
     end
   end
 
@@ -429,7 +476,7 @@ module vz_load
     mod_err         = '0;
     mod_err.valid   = answer_q.valid && mod_rd_rsp_i.ded;
     mod_err.stream  = StreamW'(answer_q.ctx);
-    mod_err.attempt = ctx_step[answer_q.ctx].attempt;
+    mod_err.attempt = err_tag[answer_q.ctx].attempt;
     mod_err.cause   = CauseModDed;
     mod_err.limb    = answer_q.limb;
     mod_err.detail  = 64'(answer_q.mod_index);
@@ -456,17 +503,25 @@ module vz_load
   logic                               free;
   logic [EntryW-1:0]                  free_entry;
   logic [NumGroups-1:0]               wr_valid;
+  logic [NumGroups-1:0][WrTagW-1:0]   wr_tag;
+  logic [NumGroups-1:0]               wr_limb;
   logic [NumGroups-1:0][EntryW-1:0]   wr_entry;
+
+  // key beats carry their landing slot instead of a limb entry
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_wr_split
+    assign wr_limb[g]  = wr_valid[g] && !wr_tag[g][WrTagW-1];
+    assign wr_entry[g] = wr_tag[g][EntryW-1:0];
+  end
 
   vz_load_limbs u_limbs (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .clear_i      (ctx_take),
-    .open_valid_i (answer_q.valid),
-    .open_entry_i ({answer_q.ctx, answer_q.limb[WinW-1:0]}),
+    .open_valid_i (answer_ctx),
+    .open_entry_i ({answer_q.ctx[CtxW-1:0], answer_q.limb[WinW-1:0]}),
     .open_limb_i  (answer_q.limb),
     .open_mod_i   (answer_q.mod_index),
-    .open_log_n_i (ctx_step[answer_q.ctx].log_n),
+    .open_log_n_i (ctx_step[answer_q.ctx[CtxW-1:0]].log_n),
     .open_rsp_i   (mod_rd_rsp_i.entry),
     .sum_i        (sum_in),
     .range_i      (range_res),
@@ -474,7 +529,7 @@ module vz_load
     .trl_i        (trl),
     .q_entry_i    (q_entry),
     .q_o          (q_word),
-    .wr_valid_i   (wr_valid),
+    .wr_valid_i   (wr_limb),
     .wr_entry_i   (wr_entry),
     .ready_o      (entry_ready),
     .red_go_i     (red_go),
@@ -520,7 +575,7 @@ module vz_load
     .spad_wr_req_o (spad_wr_req_o),
     .spad_wr_gnt_i (spad_wr_gnt_i),
     .wr_valid_o    (wr_valid),
-    .wr_entry_o    (wr_entry),
+    .wr_entry_o    (wr_tag),
     .desc_beat_o   (desc_beat_o)
   );
 
@@ -637,9 +692,11 @@ module vz_load
     .port_err_i  (port_err),
     .mod_err_i   (mod_err),
     .verdict_i   (verdict_tagged),
-    .ctx_step_i  (ctx_step),
-    .take_i      (ctx_take),
-    .halt_o      (ctx_halt),
+    .key_err_i   (key_err),
+    .const_err_i (const_err),
+    .tag_i       (err_tag),
+    .take_i      (err_take),
+    .halt_o      (err_halt),
     .abort_i     (abort_q),
     .busy_i      (busy_o),
     .err_event_o (err_event_o)
@@ -647,9 +704,9 @@ module vz_load
 
   always_comb begin
     busy_o = queue_busy;
-    for (int unsigned c = 0; c < NumCtx; c++) begin
-      if (!ctx_idle[c]) begin
-        busy_o[ctx_step[c].job] = 1'b1;
+    for (int unsigned c = 0; c < NumErrCtx; c++) begin
+      if (!err_idle[c]) begin
+        busy_o[err_tag[c].job] = 1'b1;
       end
     end
   end
@@ -658,10 +715,65 @@ module vz_load
   // Key and constant contexts
   // ===========================================================================
 
-  assign key_req_ready_o   = 1'b0;
-  assign key_stat_o        = '0;
-  assign const_req_ready_o = '0;
-  assign const_beat_o      = '0;
+  vz_load_key u_key (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .run_i           (run_q),
+    .key_req_i       (key_req_i),
+    .key_req_ready_o (key_req_ready_o),
+    .key_stat_o      (key_stat_o),
+    .key_rel_i       (key_rel_i),
+    .abort_i         (abort_q),
+    .halt_i          (err_halt[KeyStream]),
+    .pending_i       (bpending[KeyStream]),
+    .take_o          (err_take[KeyStream]),
+    .idle_o          (err_idle[KeyStream]),
+    .tag_o           (err_tag[KeyStream]),
+    .drop_o          (bdrop[KeyStream]),
+    .open_req_o      (key_open_req),
+    .open_mod_o      (key_open_mod),
+    .open_limb_o     (key_open_limb),
+    .open_gnt_i      (key_open_gnt),
+    .open_done_i     (key_open_done),
+    .open_rsp_i      (mod_rd_rsp_i.entry),
+    .breq_valid_o    (breq_valid[KeyStream]),
+    .breq_o          (breq[KeyStream]),
+    .bsel_i          (bsel[KeyStream]),
+    .trk_inc_i       (balloc[KeyStream]),
+    .trk_dec_i       (trk_dec[KeyStream]),
+    .side_i          (side),
+    .wr_valid_i      (wr_valid),
+    .wr_tag_i        (wr_tag),
+    .err_o           (key_err)
+  );
+
+  vz_load_const u_const (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .run_i             (run_q),
+    .const_req_i       (const_req_i),
+    .const_req_ready_o (const_req_ready_o),
+    .const_beat_o      (const_beat_o),
+    .abort_i           (abort_q),
+    .halt_i            (err_halt[ConstStream]),
+    .pending_i         (bpending[ConstStream]),
+    .take_o            (err_take[ConstStream]),
+    .idle_o            (err_idle[ConstStream]),
+    .tag_o             (err_tag[ConstStream]),
+    .drop_o            (bdrop[ConstStream]),
+    .open_req_o        (const_open_req),
+    .open_mod_o        (const_open_mod),
+    .open_gnt_i        (const_open_gnt),
+    .open_done_i       (const_open_done),
+    .open_rsp_i        (mod_rd_rsp_i.entry),
+    .breq_valid_o      (breq_valid[ConstStream]),
+    .breq_o            (breq[ConstStream]),
+    .bsel_i            (bsel[ConstStream]),
+    .trk_inc_i         (balloc[ConstStream]),
+    .trk_dec_i         (trk_dec[ConstStream]),
+    .side_i            (side[ConstPort]),
+    .err_o             (const_err)
+  );
 
   // ===========================================================================
   // Assertions

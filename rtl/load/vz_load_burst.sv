@@ -195,6 +195,7 @@ module vz_load_burst
   logic             s3_place;
   logic             placed;
   logic             is_data;
+  logic             pinned;
   logic [PortW-1:0] rr_port;
   logic [PortW-1:0] port;
 
@@ -203,6 +204,7 @@ module vz_load_burst
   assign s3_fail  = s3_q.valid && !s3_drop && !(s3_q.extent_ok && s3_q.region_ok);
   assign s3_place = s3_q.valid && !s3_drop && !s3_fail;
   assign rr_port  = is_data ? rr_data_q : rr_misc_q;
+  assign pinned   = (s3_q.stream == StreamW'(ConstStream));
 
   always_comb begin
     logic [PortW-1:0] idx;
@@ -210,7 +212,8 @@ module vz_load_burst
     port   = '0;
     for (int unsigned i = 0; i < AxiPorts; i++) begin
       idx = rr_port + PortW'(i);
-      if (!placed && s3_place && port_ready_i[idx]) begin
+      if (!placed && s3_place && port_ready_i[idx] &&
+          (!pinned || (idx == PortW'(ConstPort)))) begin
         placed = 1'b1;
         port   = idx;
       end

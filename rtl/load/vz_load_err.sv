@@ -14,11 +14,13 @@ module vz_load_err
   input  load_err_t  [AxiPorts-1:0]             port_err_i,
   input  load_err_t                             mod_err_i,
   input  load_err_t                             verdict_i,
+  input  load_err_t                             key_err_i,
+  input  load_err_t                             const_err_i,
 
-  // contexts
-  input  load_step_t [NumCtx-1:0]               ctx_step_i,
-  input  logic       [NumCtx-1:0]               take_i,
-  output logic       [NumCtx-1:0]               halt_o,
+  // contexts, key and constant contexts last
+  input  load_tag_t  [NumErrCtx-1:0]            tag_i,
+  input  logic       [NumErrCtx-1:0]            take_i,
+  output logic       [NumErrCtx-1:0]            halt_o,
 
   // job state
   input  logic       [NumJobs-1:0]              abort_i,
@@ -27,7 +29,8 @@ module vz_load_err
   output err_event_t                            err_event_o
 );
 
-  localparam int unsigned NumSrc = AxiPorts + 3;
+  localparam int unsigned NumSrc = AxiPorts + 5;
+  localparam int unsigned LatchW = $clog2(NumErrCtx);
 
   typedef enum logic [1:0] {
     LatchEmpty = 2'd0,
@@ -35,27 +38,29 @@ module vz_load_err
     LatchDone  = 2'd2
   } latch_e;
 
-  latch_e    [NumCtx-1:0] latch_q;
-  load_err_t [NumCtx-1:0] event_q;
-  load_err_t [NumSrc-1:0] src;
+  latch_e    [NumErrCtx-1:0] latch_q;
+  load_err_t [NumErrCtx-1:0] event_q;
+  load_err_t [NumSrc-1:0]    src;
 
-  // fixed order: address checks, R responses, modulus table, limb verdicts
+  // fixed order: address checks, R responses, modulus table, verdicts
   assign src[0] = gen_err_i;
   for (genvar p = 0; p < AxiPorts; p++) begin : gen_src
     assign src[1+p] = port_err_i[p];
   end
   assign src[AxiPorts+1] = mod_err_i;
   assign src[AxiPorts+2] = verdict_i;
+  assign src[AxiPorts+3] = key_err_i;
+  assign src[AxiPorts+4] = const_err_i;
 
   // ===========================================================================
   // Latches
   // ===========================================================================
 
-  logic      [NumCtx-1:0] hit;
-  load_err_t [NumCtx-1:0] first;
+  logic      [NumErrCtx-1:0] hit;
+  load_err_t [NumErrCtx-1:0] first;
 
   always_comb begin
-    for (int unsigned c = 0; c < NumCtx; c++) begin
+    for (int unsigned c = 0; c < NumErrCtx; c++) begin
       hit[c]   = 1'b0;
       first[c] = '0;
       for (int unsigned s = 0; s < NumSrc; s++) begin
@@ -71,47 +76,51 @@ module vz_load_err
   // Report
   // ===========================================================================
 
-  logic       [CtxW-1:0]                  rr_q;
+  logic       [LatchW-1:0]                rr_q;
   logic                                   any_pend;
-  logic       [CtxW-1:0]                  pick;
+  logic       [LatchW-1:0]                pick;
   logic       [NumJobs-1:0]               sent_q;
   logic       [NumJobs-1:0][AttemptW-1:0] sent_attempt_q;
-  // only the tags of the step go into the event
+  // the event takes its attempt from the latch
   /* verilator lint_off UNUSEDSIGNAL */
-  load_step_t                             pick_step;
+  load_tag_t                              pick_step;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                   duplicate;
 
   always_comb begin
-    logic [CtxW-1:0] idx;
+    logic [LatchW:0] idx;
     any_pend = 1'b0;
     pick     = '0;
-    for (int unsigned i = 0; i < NumCtx; i++) begin
-      idx = rr_q + CtxW'(i);
-      if (!any_pend && (latch_q[idx] == LatchPend) && !abort_i[ctx_step_i[idx].job]) begin
+    for (int unsigned i = 0; i < NumErrCtx; i++) begin
+      idx = {1'b0, rr_q} + (LatchW + 1)'(i);
+      if (idx >= (LatchW + 1)'(NumErrCtx)) begin
+        idx = idx - (LatchW + 1)'(NumErrCtx);
+      end
+      if (!any_pend && (latch_q[idx[LatchW-1:0]] == LatchPend) &&
+          !abort_i[tag_i[idx[LatchW-1:0]].job]) begin
         any_pend = 1'b1;
-        pick     = idx;
+        pick     = idx[LatchW-1:0];
       end
     end
   end
 
-  assign pick_step = ctx_step_i[pick];
+  assign pick_step = tag_i[pick];
   assign duplicate = sent_q[pick_step.job] &&
                      (sent_attempt_q[pick_step.job] == event_q[pick].attempt);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      latch_q <= {NumCtx{LatchEmpty}};
+      latch_q <= {NumErrCtx{LatchEmpty}};
       event_q <= '0;
     end else begin
-      for (int unsigned c = 0; c < NumCtx; c++) begin
+      for (int unsigned c = 0; c < NumErrCtx; c++) begin
         if (take_i[c]) begin
           latch_q[c] <= LatchEmpty;
         end else if ((latch_q[c] == LatchEmpty) && hit[c]) begin
           latch_q[c] <= LatchPend;
           event_q[c] <= first[c];
         end else if ((latch_q[c] == LatchPend) &&
-                     (abort_i[ctx_step_i[c].job] || (any_pend && (pick == CtxW'(c))))) begin
+                     (abort_i[tag_i[c].job] || (any_pend && (pick == LatchW'(c))))) begin
           latch_q[c] <= LatchDone;
         end
       end
@@ -130,7 +139,7 @@ module vz_load_err
       sent_q            <= sent_q & busy_i;
       err_event_o.valid <= 1'b0;
       if (any_pend) begin
-        rr_q <= pick + 1'b1;
+        rr_q <= (pick == LatchW'(NumErrCtx - 1)) ? '0 : pick + 1'b1;
         if (!duplicate) begin
           sent_q[pick_step.job]         <= 1'b1;
           sent_attempt_q[pick_step.job] <= event_q[pick].attempt;
@@ -148,7 +157,7 @@ module vz_load_err
     end
   end
 
-  for (genvar c = 0; c < NumCtx; c++) begin : gen_halt
+  for (genvar c = 0; c < NumErrCtx; c++) begin : gen_halt
     assign halt_o[c] = (latch_q[c] != LatchEmpty);
   end
 
@@ -164,16 +173,20 @@ module vz_load_err
   a_src_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({gen_err_i.valid, port_err_i[0].valid, port_err_i[1].valid,
                  port_err_i[2].valid, port_err_i[3].valid, mod_err_i.valid,
-                 verdict_i.valid, take_i}));
+                 verdict_i.valid, key_err_i.valid, const_err_i.valid, take_i}));
 
   // every event carries the attempt of the step that raised it
-  for (genvar c = 0; c < NumCtx; c++) begin : gen_attempt_asserts
+  for (genvar c = 0; c < NumErrCtx; c++) begin : gen_attempt_asserts
     a_event_attempt: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (latch_q[c] == LatchPend) |-> event_q[c].attempt == ctx_step_i[c].attempt);
+      (latch_q[c] == LatchPend) |-> event_q[c].attempt == tag_i[c].attempt);
   end
 
   a_src_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    gen_err_i.valid |-> gen_err_i.stream < StreamW'(NumCtx));
+    gen_err_i.valid |-> gen_err_i.stream < StreamW'(NumErrCtx));
+
+  a_side_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!key_err_i.valid || (key_err_i.stream == StreamW'(KeyStream))) &&
+    (!const_err_i.valid || (const_err_i.stream == StreamW'(ConstStream))));
 
   a_one_per_attempt: assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_event_o.valid |=> !err_event_o.valid || (err_event_o.job != $past(err_event_o.job)) ||

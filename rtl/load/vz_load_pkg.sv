@@ -9,13 +9,16 @@ package vz_load_pkg;
   // Sizes
   // ===========================================================================
 
-  // streams: LOAD contexts, then the descriptor fetch context
+  // streams: LOAD contexts, key and constant contexts, descriptor fetches
   // verilog_format: off
-  localparam int unsigned NumCtx     = 4;
-  localparam int unsigned CtxW       = 2;
-  localparam int unsigned NumStreams = NumCtx + 1;
-  localparam int unsigned StreamW    = 3;
-  localparam int unsigned DescStream = NumCtx;
+  localparam int unsigned NumCtx      = 4;
+  localparam int unsigned CtxW        = 2;
+  localparam int unsigned KeyStream   = NumCtx;
+  localparam int unsigned ConstStream = NumCtx + 1;
+  localparam int unsigned DescStream  = NumCtx + 2;
+  localparam int unsigned NumStreams  = NumCtx + 3;
+  localparam int unsigned NumErrCtx   = NumCtx + 2;
+  localparam int unsigned StreamW     = 3;
 
   // limbs in flight per context
   localparam int unsigned LimbWin    = 4;
@@ -57,6 +60,22 @@ package vz_load_pkg;
   localparam int unsigned SkidDepth  = 8;
   localparam int unsigned SkidHalf   = SkidDepth / 2;
   localparam int unsigned SkidCntW   = $clog2(SkidHalf + 1);
+
+  // key stream: bursts issued past the landed count, key limbs open at once
+  localparam int unsigned KeyWin      = 64;
+  localparam int unsigned KeySlotW    = 6;
+  localparam int unsigned KeyLimbWin  = 4;
+  localparam int unsigned KeyLimbW    = 2;
+  localparam int unsigned KeyBurstW   = 13;
+  localparam int unsigned KeyPosW     = KeyBurstW + BeatIdxW;
+  localparam int unsigned KeyContribW = KeyPosW + BeatIdxW + BeatSumW + 1;
+  localparam int unsigned KeyAccW     = 80;
+
+  // constant bursts all use one port, so their beats arrive one per cycle
+  localparam int unsigned ConstPort   = AxiPorts - 1;
+
+  // scratchpad write tag: LOAD limb entry, or key flag and landing slot
+  localparam int unsigned WrTagW      = KeySlotW + 1;
 
   localparam logic [2:0]  AxiSize64  = 3'd6;
   localparam logic [1:0]  AxiIncr    = 2'b01;
@@ -140,7 +159,7 @@ package vz_load_pkg;
     logic                  desc;
     logic [GroupW-1:0]     group;
     logic [SpadRowW-1:0]   row;
-    logic [EntryW-1:0]     entry;
+    logic [WrTagW-1:0]     entry;
     logic [FetchSlotW-1:0] slot;
     logic [BeatIdxW-1:0]   beat;
     logic                  err;
@@ -174,6 +193,46 @@ package vz_load_pkg;
     logic [ModIdxW-1:0] mod_index;
     logic [LogNW-1:0]   log_n;
   } load_trl_t;
+
+  // key or constant beat as accepted by a port
+  typedef struct packed {
+    logic                 valid;
+    logic [StreamW-1:0]   stream;
+    kind_e                kind;
+    logic [LimbW-1:0]     limb;
+    logic [BurstIdxW-1:0] burst;
+    logic [BeatIdxW-1:0]  beat;
+    logic                 err;
+    logic [AxiDataW-1:0]  data;
+  } load_side_t;
+
+  // key beat into its checksum pipeline
+  typedef struct packed {
+    logic                valid;
+    logic [KeyLimbW-1:0] entry;
+    logic [KeyPosW-1:0]  pos;
+    logic [AxiDataW-1:0] data;
+  } key_sum_in_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [KeyLimbW-1:0] entry;
+    logic                bad;
+  } key_range_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [KeyLimbW-1:0]    entry;
+    logic [KeyContribW-1:0] value;
+  } key_contrib_t;
+
+  // tags of the work a stream belongs to
+  typedef struct packed {
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [StepW-1:0]    step;
+    logic [QueueW-1:0]   queue_index;
+  } load_tag_t;
 
   // error of one stream
   typedef struct packed {

@@ -38,6 +38,7 @@ module vz_load_port
   output load_sum_in_t           sum_o,
   output load_trl_t              trl_o,
   output load_err_t              err_o,
+  output load_side_t             side_o,
 
   // skid buffer heads
   output logic       [1:0]       head_valid_o,
@@ -220,6 +221,9 @@ module vz_load_port
 
   load_trk_t           trk;
   logic                is_desc;
+  logic                is_limb;
+  logic                is_key;
+  logic                is_side;
   logic                discard;
   logic                resp_err;
   logic                push;
@@ -232,10 +236,15 @@ module vz_load_port
 
   assign trk      = load_trk_t'(trk_rd_data);
   assign is_desc  = (trk.kind == KindDesc);
+  assign is_limb  = (trk.stream < StreamW'(NumCtx));
+  assign is_key   = (trk.stream == StreamW'(KeyStream));
+  assign is_side  = is_key || (trk.stream == StreamW'(ConstStream));
   assign discard  = !is_desc && abort_i[trk.job];
   // EXOKAY is never expected from a plain read, so it counts as SLVERR
   assign resp_err = (s1_r_q.resp != AxiRespOkay);
-  assign push     = s1_valid_q && (is_desc || ((trk.kind == KindData) && !discard));
+  // constant beats leave through the side output only
+  assign push     = s1_valid_q && (is_desc || ((trk.kind == KindData) && !discard &&
+                                               (is_limb || is_key)));
 
   assign rel  = {trk.blk, s1_beat_q, 4'h0};
   assign bank = vz_skew_bank(rel);
@@ -245,7 +254,8 @@ module vz_load_port
     beat.desc  = is_desc;
     beat.group = bank[BankW-1:BankW-GroupW];
     beat.row   = vz_spad_row(trk.page, rel);
-    beat.entry = {trk.stream[CtxW-1:0], trk.limb[WinW-1:0]};
+    beat.entry = is_key ? {1'b1, trk.burst[KeySlotW-1:0]}
+                        : WrTagW'({trk.stream[CtxW-1:0], trk.limb[WinW-1:0]});
     beat.slot  = trk.slot;
     beat.beat  = s1_beat_q;
     beat.err   = resp_err;
@@ -254,7 +264,7 @@ module vz_load_port
 
   always_comb begin
     sum_o       = '0;
-    sum_o.valid = s1_valid_q && (trk.kind == KindData) && !discard;
+    sum_o.valid = s1_valid_q && (trk.kind == KindData) && !discard && is_limb;
     sum_o.entry = {trk.stream[CtxW-1:0], trk.limb[WinW-1:0]};
     sum_o.pos   = {trk.burst, s1_beat_q};
     sum_o.data  = s1_r_q.data;
@@ -262,7 +272,7 @@ module vz_load_port
 
   always_comb begin
     trl_o           = '0;
-    trl_o.valid     = s1_valid_q && (trk.kind == KindTrailer) && !discard;
+    trl_o.valid     = s1_valid_q && (trk.kind == KindTrailer) && !discard && is_limb;
     trl_o.entry     = {trk.stream[CtxW-1:0], trk.limb[WinW-1:0]};
     trl_o.checksum  = s1_r_q.data[WordW-1:0];
     trl_o.mod_index = s1_r_q.data[WordW+:ModIdxW];
@@ -277,6 +287,18 @@ module vz_load_port
     err_o.cause   = (s1_r_q.resp == AxiRespDecErr) ? CauseReadDecErr : CauseReadSlvErr;
     err_o.limb    = trk.limb;
     err_o.detail  = 64'({addr_rd_data + BeatAddrW'(s1_beat_q), 6'b0});
+  end
+
+  always_comb begin
+    side_o        = '0;
+    side_o.valid  = s1_valid_q && is_side && !discard;
+    side_o.stream = trk.stream;
+    side_o.kind   = trk.kind;
+    side_o.limb   = trk.limb;
+    side_o.burst  = trk.burst;
+    side_o.beat   = s1_beat_q;
+    side_o.err    = resp_err;
+    side_o.data   = s1_r_q.data;
   end
 
   assign last_free_o   = s1_valid_q && s1_r_q.last;

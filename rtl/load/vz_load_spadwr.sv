@@ -18,7 +18,7 @@ module vz_load_spadwr
   output spad_wr_req_t                          spad_wr_req_o,
   input  logic                                  spad_wr_gnt_i,
   output logic       [NumGroups-1:0]            wr_valid_o,
-  output logic       [NumGroups-1:0][EntryW-1:0] wr_entry_o,
+  output logic       [NumGroups-1:0][WrTagW-1:0] wr_entry_o,
 
   // descriptor beats
   output desc_beat_t                            desc_beat_o
@@ -36,7 +36,7 @@ module vz_load_spadwr
   // never depends on the grant of the same cycle.
   logic [NumGroups-1:0]                          slot_valid_q;
   logic [NumGroups-1:0][SpadRowW-1:0]            slot_row_q;
-  logic [NumGroups-1:0][EntryW-1:0]              slot_entry_q;
+  logic [NumGroups-1:0][WrTagW-1:0]              slot_entry_q;
   logic [NumGroups-1:0][BeatWords-1:0][WordW-1:0] slot_data_q;
   logic [PortW-1:0]                              rr_q;
   logic                                          load;
@@ -94,7 +94,7 @@ module vz_load_spadwr
 
   logic [NumGroups-1:0]                           slot_valid_d;
   logic [NumGroups-1:0][SpadRowW-1:0]             slot_row_d;
-  logic [NumGroups-1:0][EntryW-1:0]               slot_entry_d;
+  logic [NumGroups-1:0][WrTagW-1:0]               slot_entry_d;
   logic [NumGroups-1:0][BeatWords-1:0][WordW-1:0] slot_data_d;
 
   always_comb begin
@@ -108,7 +108,7 @@ module vz_load_spadwr
         hit = cand_take[c] && !cand[c].desc && (cand[c].group == GroupW'(g));
         slot_valid_d[g] = slot_valid_d[g] | hit;
         slot_row_d[g]   = slot_row_d[g] | ({SpadRowW{hit}} & cand[c].row);
-        slot_entry_d[g] = slot_entry_d[g] | ({EntryW{hit}} & cand[c].entry);
+        slot_entry_d[g] = slot_entry_d[g] | ({WrTagW{hit}} & cand[c].entry);
         slot_data_d[g]  = slot_data_d[g] | ({AxiDataW{hit}} & cand[c].data);
       end
     end

@@ -5,15 +5,22 @@
 module vz_load_sum
   import vz_pkg::*;
   import vz_load_pkg::*;
-(
+#(
+  parameter type         in_t        = load_sum_in_t,
+  parameter type         range_t     = load_range_t,
+  parameter type         contrib_t   = load_contrib_t,
+  parameter int unsigned EntryBits   = EntryW,
+  parameter int unsigned PosBits     = PosW,
+  parameter int unsigned ContribBits = ContribW
+) (
   input  logic             clk_i,
   input  logic             rst_ni,
 
-  input  load_sum_in_t     in_i,
+  input  in_t              in_i,
   input  logic [WordW-1:0] q_i,
 
-  output load_range_t      range_o,
-  output load_contrib_t    contrib_o
+  output range_t           range_o,
+  output contrib_t         contrib_o
 );
 
   // The contribution of a beat whose first word is limb word 16*pos is
@@ -28,13 +35,13 @@ module vz_load_sum
   localparam int unsigned S3W = WordW + 3;
   localparam int unsigned T3W = WordW + 6;
   localparam int unsigned HalfW = BeatSumW / 2;
-  localparam int unsigned PartW = PosW + HalfW;
+  localparam int unsigned PartW = PosBits + HalfW;
   // verilog_format: on
 
   typedef struct packed {
-    logic              valid;
-    logic [EntryW-1:0] entry;
-    logic [PosW-1:0]   pos;
+    logic                 valid;
+    logic [EntryBits-1:0] entry;
+    logic [PosBits-1:0]   pos;
   } meta_t;
 
   logic [BeatWords-1:0][WordW-1:0] word;
@@ -107,7 +114,7 @@ module vz_load_sum
   // ===========================================================================
 
   logic                 m5_valid_q;
-  logic [EntryW-1:0]    m5_entry_q;
+  logic [EntryBits-1:0] m5_entry_q;
   logic [PartW-1:0]     part_lo_q;
   logic [PartW-1:0]     part_hi_q;
   logic [BeatWsumW-1:0] t5_q;
@@ -134,8 +141,8 @@ module vz_load_sum
       m5_entry_q      <= m4_q.entry;
       contrib_o.valid <= m5_valid_q;
       contrib_o.entry <= m5_entry_q;
-      contrib_o.value <= ((ContribW'(part_hi_q) << (HalfW + BeatIdxW)) +
-                          (ContribW'(part_lo_q) << BeatIdxW)) + ContribW'(t5_q);
+      contrib_o.value <= ((ContribBits'(part_hi_q) << (HalfW + BeatIdxW)) +
+                          (ContribBits'(part_lo_q) << BeatIdxW)) + ContribBits'(t5_q);
     end
   end
 
