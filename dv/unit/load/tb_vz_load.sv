@@ -43,6 +43,13 @@ module tb_vz_load;
   desc_req_t                    desc_req;
   logic                         desc_req_ready;
   desc_beat_t                   desc_beat;
+  key_req_t                     key_req;
+  logic                         key_req_ready;
+  key_stat_t                    key_stat;
+  key_rel_t                     key_rel;
+  const_req_t   [NumConstDst-1:0] const_req;
+  logic         [NumConstDst-1:0] const_req_ready;
+  const_beat_t  [NumConstDst-1:0] const_beat;
   spad_wr_req_t                 spad_req;
   logic                         spad_gnt;
   axi_ax_t      [AxiPorts-1:0]  ar;
@@ -74,6 +81,13 @@ module tb_vz_load;
     .desc_req_i       (desc_req),
     .desc_req_ready_o (desc_req_ready),
     .desc_beat_o      (desc_beat),
+    .key_req_i        (key_req),
+    .key_req_ready_o  (key_req_ready),
+    .key_stat_o       (key_stat),
+    .key_rel_i        (key_rel),
+    .const_req_i      (const_req),
+    .const_req_ready_o (const_req_ready),
+    .const_beat_o     (const_beat),
     .spad_wr_req_o    (spad_req),
     .spad_wr_gnt_i    (spad_gnt),
     .ar_o             (ar),
@@ -414,6 +428,131 @@ module tb_vz_load;
   endfunction
 
   // ===========================================================================
+  // Key streams and constant blocks
+  // ===========================================================================
+
+  // Key limb i lies at addr + i*(8*N*D + 1024), N/128*D bursts long, with its
+  // trailer at offset 8*N*D. Burst b of the stream lands at ring word
+  // KEY_SLOT*N + 256*(b mod R).
+  class KeyCase;
+    string           name;
+    int unsigned     job;
+    int unsigned     attempt;
+    int unsigned     step;
+    int unsigned     log_n;
+    int unsigned     n;
+    int unsigned     limbs;
+    int unsigned     digits;
+    int unsigned     first_mod;
+    int unsigned     page;
+    int unsigned     slots;
+    int unsigned     ring_slot;
+    int unsigned     ring_slots;
+    longint unsigned addr;
+    int unsigned     bpl;
+    int unsigned     total;
+    int unsigned     ring;
+    logic [31:0]     data [$];
+    logic [31:0]     trl_sum [$];
+    int unsigned     rel_min;
+    int unsigned     rel_max;
+
+    // seen by the consumer
+    int unsigned     landed;
+    int unsigned     checked;
+    int unsigned     released;
+    bit              closed;
+    longint unsigned closed_at;
+    bit              active;
+    int unsigned     err_base;
+
+    function new(input string name, input int unsigned job, input int unsigned log_n,
+                 input int unsigned limbs, input int unsigned digits, input int unsigned page,
+                 input int unsigned slots, input int unsigned ring_slot,
+                 input int unsigned ring_slots);
+      this.name       = name;
+      this.job        = job;
+      this.attempt    = 0;
+      this.step       = 3;
+      this.log_n      = log_n;
+      this.n          = 1 << log_n;
+      this.limbs      = limbs;
+      this.digits     = digits;
+      this.first_mod  = (job * 5) % 48;
+      this.page       = page;
+      this.slots      = slots;
+      this.ring_slot  = ring_slot;
+      this.ring_slots = ring_slots;
+      this.addr       = ((64'(job) + 1) << 28) | 64'h0800_0000;
+      this.bpl        = digits * this.n / 128;
+      this.total      = limbs * this.bpl;
+      this.ring       = ring_slots * this.n / 256;
+      this.rel_min    = 0;
+      this.rel_max    = 0;
+      this.active     = 1'b0;
+    endfunction
+
+    function longint unsigned limb_addr(input int unsigned i);
+      return addr + 64'(i) * (64'(8 * n * digits) + 1024);
+    endfunction
+
+    function longint unsigned trl_addr(input int unsigned i);
+      return limb_addr(i) + 64'(8 * n * digits);
+    endfunction
+
+    function int unsigned limb_words();
+      return 2 * n * digits;
+    endfunction
+  endclass
+
+  // constant block of W words padded to whole bursts
+  class ConstCase;
+    string           name;
+    int unsigned     job;
+    int unsigned     attempt;
+    int unsigned     step;
+    int unsigned     dst;
+    int unsigned     words;
+    int unsigned     bursts;
+    int unsigned     mod_index;
+    int unsigned     log_n;
+    longint unsigned addr;
+    logic [31:0]     data [$];
+
+    // seen on the beat port
+    bit              got [256];
+    int unsigned     beats;
+    int unsigned     dups;
+    int unsigned     bad_data;
+    int unsigned     dones;
+    int unsigned     early_done;
+    longint unsigned first_at;
+    longint unsigned done_at;
+    bit              active;
+    int unsigned     err_base;
+
+    function new(input string name, input int unsigned job, input int unsigned dst,
+                 input int unsigned words, input int unsigned mod_index);
+      this.name      = name;
+      this.job       = job;
+      this.attempt   = 0;
+      this.step      = 2;
+      this.dst       = dst;
+      this.words     = words;
+      this.bursts    = (words + 255) / 256;
+      this.mod_index = mod_index;
+      this.log_n     = 12 + job % 5;
+      this.addr      = ((64'(job) + 1) << 28) | 64'h0C00_0000;
+      this.active    = 1'b0;
+    endfunction
+  endclass
+
+  KeyCase      kcases [$];
+  ConstCase    ccases [$];
+  int unsigned side_len   [longint unsigned];
+  int unsigned side_reads [longint unsigned];
+
+  // ===========================================================================
   // Modulus table and producer counts
   // ===========================================================================
 
@@ -495,6 +634,12 @@ module tb_vz_load;
     ar_log_addr.push_back(addr);
     ar_log_job.push_back(j);
     ar_log_cycle.push_back(cycle);
+    if (side_len.exists(addr)) begin
+      check(int'(ar[p].len) == side_len[addr],
+            $sformatf("key or constant AR 0x%0h len %0d is planned", addr, ar[p].len));
+      side_reads[addr]++;
+      return;
+    end
     ci = case_of_job(j);
     if (ci < 0) begin
       check(1'b0, $sformatf("AR 0x%0h of job %0d with no step", addr, j));
@@ -605,6 +750,18 @@ module tb_vz_load;
     return -1;
   endfunction
 
+  // ring writes of an aborted key stream stop once buffered beats drained
+  function automatic int aborted_key(input int unsigned page);
+    for (int i = 0; i < kcases.size(); i++) begin
+      if (kcases[i].active && page >= kcases[i].page &&
+          page < kcases[i].page + (kcases[i].slots * kcases[i].n + 4095) / 4096 &&
+          abort_mask[kcases[i].job] && cycle > abort_at[kcases[i].job] + 40) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     int owner;
     gnt_roll <= ($urandom_range(99, 0) < gnt_pct);
@@ -616,6 +773,10 @@ module tb_vz_load;
           if (owner >= 0) begin
             check(1'b0, $sformatf("%s: write into the region after the abort",
                                   cases[owner].name));
+          end
+          owner = aborted_key(int'(spad_req.row[b]) / 32);
+          if (owner >= 0) begin
+            check(1'b0, $sformatf("%s: ring write after the abort", kcases[owner].name));
           end
         end
       end
@@ -677,6 +838,388 @@ module tb_vz_load;
       end
     end
   end
+
+  // ===========================================================================
+  // Key stream consumer
+  // ===========================================================================
+
+  // key material with words below q_i, and the planned bursts of the stream
+  task automatic build_key(KeyCase k);
+    longint unsigned q;
+    longint unsigned sum;
+    logic [31:0]     w;
+    int unsigned     lw;
+    k.data.delete();
+    k.trl_sum.delete();
+    lw = k.limb_words();
+    for (int unsigned i = 0; i < k.limbs; i++) begin
+      q   = mod_q(k.first_mod + i);
+      sum = 0;
+      for (int unsigned j = 0; j < lw; j++) begin
+        w = 32'(64'($urandom) % q);
+        k.data.push_back(w);
+        mem_write(k.limb_addr(i) + 4 * j, w);
+        sum = (sum + ((64'(j) + 1) * 64'(w)) % q) % q;
+      end
+      k.trl_sum.push_back(32'(sum));
+      mem_write(k.trl_addr(i), 32'(sum));
+      mem_write(k.trl_addr(i) + 4, {19'h0, 5'(k.log_n), 2'h0, 6'(k.first_mod + i)});
+      for (int unsigned m = 2; m < 16; m++) mem_write(k.trl_addr(i) + 4 * m, '0);
+      for (int unsigned b = 0; b < k.bpl; b++) begin
+        side_len[k.limb_addr(i) + 1024 * b]   = 15;
+        side_reads[k.limb_addr(i) + 1024 * b] = 0;
+      end
+      side_len[k.trl_addr(i)]   = 0;
+      side_reads[k.trl_addr(i)] = 0;
+    end
+  endtask
+
+  function automatic logic [31:0] key_sum(KeyCase k, input int unsigned i);
+    longint unsigned q;
+    longint unsigned sum;
+    int unsigned     lw;
+    q   = mod_q(k.first_mod + i);
+    sum = 0;
+    lw  = k.limb_words();
+    for (int unsigned j = 0; j < lw; j++) begin
+      sum = (sum + ((64'(j) + 1) * 64'(k.data[i*lw + j])) % q) % q;
+    end
+    return 32'(sum);
+  endfunction
+
+  function automatic key_req_t key_req_of(KeyCase k);
+    key_req_t req;
+    req              = '0;
+    req.valid        = 1'b1;
+    req.job          = 5'(k.job);
+    req.attempt      = 4'(k.attempt);
+    req.step         = 4'(k.step);
+    req.queue        = 4'(k.job % 16);
+    req.log_n        = 5'(k.log_n);
+    req.region_base  = 10'(k.page);
+    req.region_slots = 8'(k.slots);
+    req.addr         = 48'(k.addr);
+    req.limbs        = 7'(k.limbs);
+    req.digits       = 4'(k.digits);
+    req.first_mod    = 6'(k.first_mod);
+    req.ring_slot    = 8'(k.ring_slot);
+    req.ring_slots   = 8'(k.ring_slots);
+    return req;
+  endfunction
+
+  // words of stream burst b that are not where the ring should hold them
+  function automatic int unsigned key_burst_bad(KeyCase k, input int unsigned b);
+    int unsigned bad;
+    int unsigned i;
+    int unsigned bl;
+    int unsigned rel;
+    int unsigned key;
+    bad = 0;
+    i   = b / k.bpl;
+    bl  = b % k.bpl;
+    for (int unsigned w = 0; w < 256; w++) begin
+      rel = k.ring_slot * k.n + 256 * (b % k.ring) + w;
+      key = spad_key(k.page, rel);
+      if (!spad.exists(key) || spad[key] !== k.data[i*k.limb_words() + 256*bl + w]) bad++;
+    end
+    return bad;
+  endfunction
+
+  // The vector unit stand-in: it checks every burst in the ring when it
+  // lands and again when it is released, and releases in order after a
+  // random delay. It returns when the stream closes, on a time-out or reset.
+  task automatic key_run(KeyCase k, input int unsigned timeout);
+    int unsigned     t;
+    int unsigned     bad_land;
+    int unsigned     bad_rel;
+    bit              seen;
+    bit              ready;
+    longint unsigned due [$];
+    k.landed   = 0;
+    k.checked  = 0;
+    k.released = 0;
+    k.closed   = 1'b0;
+    k.active   = 1'b1;
+    k.err_base = err_log.size();
+    bad_land   = 0;
+    bad_rel    = 0;
+    seen       = 1'b0;
+    kcases.push_back(k);
+    @(negedge clk);
+    key_rel.released = '0;
+    key_req          = key_req_of(k);
+    do begin
+      ready = key_req_ready;
+      @(negedge clk);
+    end while (!ready && rst_n);
+    key_req.valid = 1'b0;
+    t = 0;
+    while (!k.closed && t < timeout && rst_n) begin
+      @(posedge clk);
+      t++;
+      if (!rst_n) break;
+      if (key_stat.valid && key_stat.job == 5'(k.job) && key_stat.attempt == 4'(k.attempt)) begin
+        seen = 1'b1;
+        if (int'(key_stat.landed) < int'(k.landed) ||
+            int'(key_stat.checked) < int'(k.checked)) begin
+          check(1'b0, $sformatf("%s: landed or checked count went back", k.name));
+        end
+        while (k.landed < int'(key_stat.landed) && k.landed < k.total) begin
+          if (key_burst_bad(k, k.landed) != 0) bad_land++;
+          due.push_back(cycle + $urandom_range(k.rel_max, k.rel_min));
+          k.landed++;
+        end
+        if (int'(key_stat.landed) > k.total || int'(key_stat.checked) > k.limbs) begin
+          check(1'b0, $sformatf("%s: counts past the stream", k.name));
+        end
+        k.checked = key_stat.checked;
+        if (due.size() != 0 && due[0] <= cycle) begin
+          if (key_burst_bad(k, k.released) != 0) bad_rel++;
+          void'(due.pop_front());
+          k.released++;
+          key_rel.released <= 20'(k.released);
+        end
+      end else if (seen) begin
+        k.closed    = 1'b1;
+        k.closed_at = cycle;
+      end
+    end
+    check(bad_land == 0, $sformatf("%s: %0d bursts not in the ring when landed", k.name,
+                                   bad_land));
+    check(bad_rel == 0, $sformatf("%s: %0d bursts overwritten before release", k.name,
+                                  bad_rel));
+  endtask
+
+  function automatic int unsigned side_misreads(KeyCase k);
+    int unsigned bad;
+    bad = 0;
+    for (int unsigned i = 0; i < k.limbs; i++) begin
+      for (int unsigned b = 0; b < k.bpl; b++) begin
+        if (side_reads[k.limb_addr(i) + 1024 * b] != 1) bad++;
+      end
+      if (side_reads[k.trl_addr(i)] != 1) bad++;
+    end
+    return bad;
+  endfunction
+
+  task automatic key_finish(KeyCase k);
+    int unsigned t;
+    check(k.closed, $sformatf("%s: stream closed", k.name));
+    check(k.landed == k.total && k.released == k.total,
+          $sformatf("%s: %0d landed and %0d released of %0d bursts", k.name, k.landed,
+                    k.released, k.total));
+    check(k.checked == k.limbs, $sformatf("%s: %0d of %0d key limbs checked", k.name, k.checked,
+                                          k.limbs));
+    t = 0;
+    while ((busy[k.job] || !key_req_ready) && t < 200) begin
+      @(posedge clk);
+      t++;
+    end
+    check(!busy[k.job] && key_req_ready, $sformatf("%s: context free again", k.name));
+    check(side_misreads(k) == 0, $sformatf("%s: every key burst and trailer read once", k.name));
+    for (int i = int'(k.err_base); i < err_log.size(); i++) begin
+      check(!(err_log[i].job == 5'(k.job) && err_log[i].attempt == 4'(k.attempt)),
+            $sformatf("%s: unexpected error cause %0d", k.name, err_log[i].cause));
+    end
+    k.active = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Constant block consumers
+  // ===========================================================================
+
+  // padded block and trailer, with constant words of any 32-bit value
+  task automatic build_const(ConstCase c, input bit all_ones);
+    longint unsigned q;
+    longint unsigned sum;
+    logic [31:0]     w;
+    q   = mod_q(c.mod_index);
+    sum = 0;
+    c.data.delete();
+    for (int unsigned j = 0; j < 256 * c.bursts; j++) begin
+      w = (j < c.words) ? $urandom : '0;
+      if (all_ones && j == c.words / 2) w = '1;
+      c.data.push_back(w);
+      mem_write(c.addr + 4 * j, w);
+      sum = (sum + ((64'(j) + 1) * 64'(w)) % q) % q;
+    end
+    mem_write(c.addr + 1024 * c.bursts, 32'(sum));
+    mem_write(c.addr + 1024 * c.bursts + 4, {19'h0, 5'(c.log_n), 2'h0, 6'(c.mod_index)});
+    for (int unsigned m = 2; m < 16; m++) mem_write(c.addr + 1024 * c.bursts + 4 * m, '0);
+    for (int unsigned b = 0; b < c.bursts; b++) begin
+      side_len[c.addr + 1024 * b]   = 15;
+      side_reads[c.addr + 1024 * b] = 0;
+    end
+    side_len[c.addr + 1024 * c.bursts]   = 0;
+    side_reads[c.addr + 1024 * c.bursts] = 0;
+  endtask
+
+  function automatic logic [31:0] const_sum(ConstCase c);
+    longint unsigned q;
+    longint unsigned sum;
+    q   = mod_q(c.mod_index);
+    sum = 0;
+    for (int unsigned j = 0; j < 256 * c.bursts; j++) begin
+      sum = (sum + ((64'(j) + 1) * 64'(c.data[j])) % q) % q;
+    end
+    return 32'(sum);
+  endfunction
+
+  function automatic const_req_t const_req_of(ConstCase c);
+    const_req_t req;
+    req           = '0;
+    req.valid     = 1'b1;
+    req.job       = 5'(c.job);
+    req.attempt   = 4'(c.attempt);
+    req.step      = 4'(c.step);
+    req.queue     = 4'(c.job % 16);
+    req.log_n     = 5'(c.log_n);
+    req.addr      = 48'(c.addr);
+    req.bursts    = 5'(c.bursts);
+    req.mod_index = 6'(c.mod_index);
+    return req;
+  endfunction
+
+  task automatic send_const(ConstCase c);
+    bit ready;
+    for (int i = 0; i < 256; i++) c.got[i] = 1'b0;
+    c.beats      = 0;
+    c.dups       = 0;
+    c.bad_data   = 0;
+    c.dones      = 0;
+    c.early_done = 0;
+    c.active     = 1'b1;
+    c.err_base   = err_log.size();
+    ccases.push_back(c);
+    @(negedge clk);
+    const_req[c.dst] = const_req_of(c);
+    // the choice between consumers depends on both valids, so ready is read
+    // once the other consumer's request of the same edge has settled
+    do begin
+      #0.1 ready = const_req_ready[c.dst];
+      @(negedge clk);
+    end while (!ready);
+    const_req[c.dst].valid = 1'b0;
+  endtask
+
+  int unsigned stray_const;
+
+  always @(posedge clk) begin
+    int           ci;
+    int unsigned  b;
+    logic [511:0] want;
+    if (rst_n) begin
+      for (int d = 0; d < NumConstDst; d++) begin
+        if (const_beat[d].valid || const_beat[d].done) begin
+          ci = -1;
+          for (int i = 0; i < ccases.size(); i++) begin
+            if (ccases[i].active && ccases[i].dst == d && 5'(ccases[i].job) == const_beat[d].job &&
+                4'(ccases[i].attempt) == const_beat[d].attempt) begin
+              ci = i;
+            end
+          end
+          if (ci < 0) begin
+            stray_const++;
+          end else if (const_beat[d].valid) begin
+            b = int'(const_beat[d].beat);
+            if (b >= 16 * ccases[ci].bursts) begin
+              ccases[ci].bad_data++;
+            end else begin
+              for (int w = 0; w < 16; w++) want[32*w+:32] = ccases[ci].data[16*b + w];
+              if (ccases[ci].got[b]) ccases[ci].dups++;
+              ccases[ci].got[b] = 1'b1;
+              if (const_beat[d].data !== want) ccases[ci].bad_data++;
+            end
+            if (ccases[ci].beats == 0) ccases[ci].first_at = cycle;
+            ccases[ci].beats++;
+            if (ccases[ci].dones != 0) ccases[ci].early_done++;
+          end else begin
+            ccases[ci].dones++;
+            ccases[ci].done_at = cycle;
+            if (ccases[ci].beats != 16 * ccases[ci].bursts) ccases[ci].early_done++;
+          end
+        end
+      end
+    end
+  end
+
+  task automatic const_finish(ConstCase c, input int unsigned timeout);
+    int unsigned t;
+    int unsigned missing;
+    t = 0;
+    while (c.dones == 0 && t < timeout) begin
+      @(posedge clk);
+      t++;
+    end
+    missing = 0;
+    for (int unsigned b = 0; b < 16 * c.bursts; b++) if (!c.got[b]) missing++;
+    check(c.dones == 1, $sformatf("%s: one done pulse", c.name));
+    check(c.beats == 16 * c.bursts && missing == 0 && c.dups == 0,
+          $sformatf("%s: %0d beats, %0d missing, %0d repeated", c.name, c.beats, missing, c.dups));
+    check(c.bad_data == 0, $sformatf("%s: %0d beats with wrong data or index", c.name,
+                                     c.bad_data));
+    check(c.early_done == 0, $sformatf("%s: done after the last beat", c.name));
+    wait_cycles(5);
+    check(c.dones == 1, $sformatf("%s: no second done", c.name));
+    for (int i = int'(c.err_base); i < err_log.size(); i++) begin
+      check(!(err_log[i].job == 5'(c.job) && err_log[i].attempt == 4'(c.attempt)),
+            $sformatf("%s: unexpected error cause %0d", c.name, err_log[i].cause));
+    end
+    t = 0;
+    while (busy[c.job] && t < 200) begin
+      @(posedge clk);
+      t++;
+    end
+    check(!busy[c.job], $sformatf("%s: busy released", c.name));
+    c.active = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Key and constant errors
+  // ===========================================================================
+
+  // the first event of the attempt, then the integrity stand-in's drain
+  task automatic side_error(input string name, input int unsigned job, input int unsigned attempt,
+                            input int unsigned step, input cause_e cause, input int limb,
+                            input int unsigned from, output int idx,
+                            input int unsigned timeout);
+    int unsigned t;
+    int          hits;
+    t   = 0;
+    idx = -1;
+    while (idx < 0 && t < timeout) begin
+      for (int i = int'(from); i < err_log.size(); i++) begin
+        if (idx < 0 && err_log[i].job == 5'(job) && err_log[i].attempt == 4'(attempt)) idx = i;
+      end
+      @(posedge clk);
+      t++;
+    end
+    check(idx >= 0, $sformatf("%s: error event seen", name));
+    if (idx >= 0) begin
+      check(err_log[idx].cause == cause,
+            $sformatf("%s: cause %0d, expected %0d", name, err_log[idx].cause, cause));
+      check(err_log[idx].has_job && err_log[idx].step == 4'(step) &&
+            err_log[idx].queue == 4'(job % 16), $sformatf("%s: event tags", name));
+      if (limb >= 0) begin
+        check(err_log[idx].limb == 7'(limb),
+              $sformatf("%s: limb %0d, expected %0d", name, err_log[idx].limb, limb));
+      end
+    end
+    t = 0;
+    while ((busy[job] || !abort_mask[job]) && t < 20000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(abort_mask[job] && !busy[job], $sformatf("%s: busy released after abort", name));
+    hits = 0;
+    for (int i = int'(from); i < err_log.size(); i++) begin
+      if (err_log[i].job == 5'(job) && err_log[i].attempt == 4'(attempt)) hits++;
+    end
+    check(hits == 1, $sformatf("%s: %0d events for the attempt", name, hits));
+    wait_cycles(20);
+    @(negedge clk);
+    abort_mask[job] = 1'b0;
+  endtask
 
   // ===========================================================================
   // Test helpers
@@ -1136,6 +1679,272 @@ module tb_vz_load;
   endtask
 
   // ===========================================================================
+  // Key stream and constant block tests
+  // ===========================================================================
+
+  // A 16-burst ring wraps twelve times under a slow consumer, beside a LOAD
+  // and a constant block of the conversion unit.
+  task automatic t_key_ring;
+    KeyCase   k;
+    LoadCase  l;
+    ConstCase c;
+    k = new("key ring wrap", 1, 12, 3, 2, 0, 4, 1, 1);
+    k.rel_max = 40;
+    l = new("load beside a key stream", 2, 12, 3, 8, 3);
+    c = new("constants beside a key stream", 3, ConstBcu, 1000, 7);
+    build_key(k);
+    build_case(l);
+    build_const(c, 1'b1);
+    fork
+      key_run(k, 100000);
+      begin
+        send_case(l);
+        wait_done(l, 40000);
+      end
+      begin
+        wait_cycles(50);
+        send_const(c);
+        const_finish(c, 20000);
+      end
+    join
+    key_finish(k);
+  endtask
+
+  task automatic t_key_range;
+    KeyCase k;
+    int     idx;
+    k = new("key range error", 4, 12, 2, 1, 12, 2, 1, 1);
+    build_key(k);
+    k.data[300] = 32'(mod_q(k.first_mod) + 5);
+    mem_write(k.limb_addr(0) + 4 * 300, k.data[300]);
+    key_run(k, 20000);
+    side_error(k.name, k.job, k.attempt, k.step, CauseLoadRange, 0, k.err_base, idx, 100);
+    if (idx >= 0) begin
+      check(err_log[idx].detail == 64'(mod_q(k.first_mod)), "key range detail is q");
+    end
+    check(k.checked == 0, "no key limb checked after a range error");
+    k.active = 1'b0;
+  endtask
+
+  task automatic t_key_checksum;
+    KeyCase      k;
+    int          idx;
+    int unsigned j;
+    k = new("key checksum error", 5, 12, 3, 1, 12, 3, 2, 1);
+    build_key(k);
+    j = k.limb_words() + 777;
+    k.data[j] = 32'((64'(k.data[j]) + 1) % mod_q(k.first_mod + 1));
+    mem_write(k.limb_addr(1) + 4 * 777, k.data[j]);
+    key_run(k, 20000);
+    side_error(k.name, k.job, k.attempt, k.step, CauseLoadChecksum, 1, k.err_base, idx, 100);
+    if (idx >= 0) begin
+      check(err_log[idx].detail == {key_sum(k, 1), k.trl_sum[1]},
+            "key checksum detail holds the computed and the trailer value");
+    end
+    check(k.checked == 1, $sformatf("%s: %0d key limbs checked, expected 1", k.name, k.checked));
+    k.active = 1'b0;
+  endtask
+
+  task automatic t_key_trailer;
+    KeyCase k;
+    int     idx;
+    k = new("key trailer mismatch", 6, 12, 2, 2, 12, 3, 1, 2);
+    build_key(k);
+    mem_write(k.trl_addr(1) + 4, {19'h0, 5'(k.log_n), 2'h0, 6'(k.first_mod + 2)});
+    key_run(k, 20000);
+    side_error(k.name, k.job, k.attempt, k.step, CauseTrailer, 1, k.err_base, idx, 100);
+    if (idx >= 0) begin
+      check(err_log[idx].detail == {16'h0, 3'h0, 5'(k.log_n), 2'h0, 6'(k.first_mod + 1),
+                                    16'h0, 3'h0, 5'(k.log_n), 2'h0, 6'(k.first_mod + 2)},
+            "key trailer detail");
+    end
+    check(k.checked == 1, "key limbs before the mismatch checked");
+    k.active = 1'b0;
+  endtask
+
+  // SLVERR on the very last beat of a stream (the last trailer), then on the
+  // last data beat of the last key limb
+  task automatic t_key_slverr;
+    KeyCase          k;
+    int              idx;
+    longint unsigned a;
+    k = new("key slverr on the last trailer", 7, 12, 2, 1, 12, 2, 1, 1);
+    build_key(k);
+    a = k.trl_addr(k.limbs - 1);
+    mem_resp[a >> 6] = AxiRespSlvErr;
+    key_run(k, 20000);
+    side_error(k.name, k.job, k.attempt, k.step, CauseReadSlvErr, k.limbs - 1, k.err_base, idx,
+               100);
+    if (idx >= 0) check(err_log[idx].detail == 64'(a), "key slverr detail is the trailer address");
+    check(k.checked == k.limbs - 1, $sformatf("%s: last key limb not checked", k.name));
+    k.active = 1'b0;
+
+    k = new("key slverr on the last data beat", 8, 12, 2, 2, 12, 2, 1, 1);
+    build_key(k);
+    a = k.limb_addr(k.limbs - 1) + 1024 * (k.bpl - 1) + 64 * 15;
+    mem_resp[a >> 6] = AxiRespSlvErr;
+    key_run(k, 20000);
+    side_error(k.name, k.job, k.attempt, k.step, CauseReadSlvErr, k.limbs - 1, k.err_base, idx,
+               100);
+    if (idx >= 0) check(err_log[idx].detail == 64'(a), "key slverr detail is the beat address");
+    check(k.checked == k.limbs - 1, $sformatf("%s: last key limb not checked", k.name));
+    k.active = 1'b0;
+  endtask
+
+  // abort in mid-stream with ARREADY held low, then the retry streams clean
+  task automatic t_key_abort;
+    KeyCase k;
+    KeyCase retry;
+    int     t;
+    k = new("key stream aborted", 9, 13, 3, 2, 20, 6, 2, 2);
+    k.rel_max = 20;
+    build_key(k);
+    traffic(50, 80, 70, 100, 200);
+    fork
+      key_run(k, 60000);
+      begin
+        while (k.landed < 40) @(posedge clk);
+        traffic(0, 80, 70, 100, 200);
+        wait_cycles(30);
+        abort_job(k.job);
+        wait_cycles(100);
+        traffic(60, 80, 70, 100, 200);
+      end
+    join
+    check(k.closed && k.closed_at <= abort_at[k.job] + 4, "key stream closes at the abort");
+    check(k.landed < k.total, "key stream cut before its end");
+    t = 0;
+    while ((busy[k.job] || !key_req_ready) && t < 20000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(!busy[k.job] && key_req_ready, "key context free once its reads drained");
+    wait_cycles(20);
+    @(negedge clk);
+    abort_mask[k.job] = 1'b0;
+    k.active = 1'b0;
+    traffic(70, 85, 75, 10, 120);
+    retry = new("key stream retried", 9, 13, 3, 2, 20, 6, 2, 2);
+    retry.attempt = 1;
+    retry.rel_max = 10;
+    build_key(retry);
+    key_run(retry, 60000);
+    key_finish(retry);
+  endtask
+
+  // reset with key reads outstanding, then a stream from the first cycles on
+  task automatic t_key_reset;
+    KeyCase      k;
+    KeyCase      after;
+    int unsigned open_reads;
+    k = new("key stream cut by reset", 10, 12, 3, 2, 40, 4, 1, 1);
+    k.rel_max = 10;
+    build_key(k);
+    open_reads = 0;
+    fork
+      key_run(k, 40000);
+      begin
+        while (k.landed < 10) @(posedge clk);
+        wait_cycles(20);
+        @(negedge clk);
+        foreach (outst[p]) open_reads += outst[p].size();
+        rst_n = 1'b0;
+      end
+    join
+    check(open_reads != 0, "key reads outstanding at the reset");
+    wait_cycles(3);
+    check(key_stat == '0 && !key_req_ready && const_req_ready == '0 && const_beat == '0 &&
+          ar_valid == '0 && r_ready == '0 && busy == '0,
+          "key and constant contexts closed in reset");
+    k.active = 1'b0;
+    @(negedge clk);
+    key_rel.released = '0;
+    rst_n = 1'b1;
+    after = new("key stream after reset", 11, 12, 2, 2, 40, 4, 2, 1);
+    build_key(after);
+    key_run(after, 40000);
+    key_finish(after);
+  endtask
+
+  // a fast consumer at a fixed 200-cycle latency keeps the read ports busy
+  task automatic t_key_throughput;
+    KeyCase k;
+    real    busy_pct;
+    k = new("key throughput", 12, 13, 4, 2, 16, 6, 2, 4);
+    build_key(k);
+    traffic(100, 100, 100, 200, 200);
+    r_in_order = 1'b1;
+    wait_cycles(300);
+    beats_seen = 0;
+    key_run(k, 60000);
+    key_finish(k);
+    busy_pct = 100.0 * real'(beats_seen) / (real'(AxiPorts) * real'(last_beat - first_beat + 1));
+    $display("measured: read ports busy %0.1f%% over %0d beats of a key stream", busy_pct,
+             beats_seen);
+    check(busy_pct >= 85.0, "read ports at least 85% busy in a key stream at 200-cycle latency");
+    traffic(70, 85, 75, 10, 120);
+    r_in_order = 1'b0;
+  endtask
+
+  // both consumers ask at once and are served one block at a time
+  task automatic t_const_both;
+    ConstCase v;
+    ConstCase b;
+    v = new("vector unit constants", 13, ConstVmu, 48, 13);
+    b = new("conversion unit constants", 14, ConstBcu, 4096, 30);
+    build_const(v, 1'b0);
+    build_const(b, 1'b1);
+    fork
+      send_const(v);
+      send_const(b);
+    join
+    const_finish(v, 20000);
+    const_finish(b, 20000);
+    check(v.done_at < b.first_at || b.done_at < v.first_at,
+          $sformatf("one constant block at a time: %0d-%0d and %0d-%0d", v.first_at, v.done_at,
+                    b.first_at, b.done_at));
+    foreach (side_reads[a]) begin
+      if (a >= b.addr && a <= b.addr + 1024 * b.bursts) begin
+        check(side_reads[a] == 1, $sformatf("constant burst 0x%0h read once", a));
+      end
+    end
+  endtask
+
+  task automatic t_const_errors;
+    ConstCase c;
+    ConstCase good;
+    int       idx;
+    logic [31:0] trailer;
+    c = new("constant checksum error", 15, ConstBcu, 700, 3);
+    build_const(c, 1'b0);
+    trailer    = const_sum(c);
+    c.data[333] = c.data[333] ^ 32'h0000_0100;
+    mem_write(c.addr + 4 * 333, c.data[333]);
+    send_const(c);
+    side_error(c.name, c.job, c.attempt, c.step, CauseLoadChecksum, 0, c.err_base, idx, 20000);
+    if (idx >= 0) begin
+      check(err_log[idx].detail == {const_sum(c), trailer},
+            "constant checksum detail holds the computed and the trailer value");
+    end
+    check(c.dones == 0, "no done after a constant checksum error");
+    c.active = 1'b0;
+
+    c = new("constant trailer mismatch", 16, ConstVmu, 40, 9);
+    build_const(c, 1'b0);
+    mem_write(c.addr + 1024 * c.bursts + 4, {19'h0, 5'(c.log_n + 1), 2'h0, 6'(c.mod_index)});
+    send_const(c);
+    side_error(c.name, c.job, c.attempt, c.step, CauseTrailer, 0, c.err_base, idx, 20000);
+    check(c.dones == 0, "no done after a constant trailer mismatch");
+    c.active = 1'b0;
+
+    good = new("constants after an error", 16, ConstVmu, 300, 9);
+    good.attempt = 1;
+    build_const(good, 1'b0);
+    send_const(good);
+    const_finish(good, 20000);
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1157,6 +1966,10 @@ module tb_vz_load;
     step_valid    = 1'b0;
     step_cmd      = '0;
     desc_req      = '0;
+    key_req       = '0;
+    key_rel       = '0;
+    const_req     = '0;
+    stray_const   = 0;
     abort_mask    = '0;
     for (int m = 0; m < NumModuli; m++) mod_ded[m] = 1'b0;
     for (int j = 0; j < NumJobs; j++) begin
@@ -1188,8 +2001,20 @@ module tb_vz_load;
     t_abort();
     t_reset();
     t_throughput();
+    t_key_ring();
+    t_key_range();
+    t_key_checksum();
+    t_key_trailer();
+    t_key_slverr();
+    t_key_abort();
+    t_key_reset();
+    t_key_throughput();
+    t_const_both();
+    t_const_errors();
 
     check(stray_reports == 0, $sformatf("%0d reports of unknown or aborted steps", stray_reports));
+    check(stray_const == 0, $sformatf("%0d constant beats of unknown or aborted blocks",
+                                      stray_const));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "test failed");
