@@ -1129,11 +1129,68 @@ bits, word j of the result is
 ``OUT[j] = IN[rev_L((K*(2*rev_L(j)+1) mod 2N - 1)/2)]``
 
 so every input row of 128 words goes to exactly one result row, permuted
-within the row. The unit reads one row and writes one row per cycle once its
-pipeline is full. It checks that the sum of every limb's words modulo q is
-preserved (cause AUT_SUM) and carries the residue code through the
-permutation, checked at the write (cause RESIDUE). The result range must not
-overlap the input range (rule 18).
+within the row. With j = 128r + c, u = rev_(L-7)(r) and
+``K*(2u+1) mod 2N = 2^(L-6)*m + 2u'+1`` (m below 128), result row r is
+source row rev_(L-7)(u'), and its column c is source column
+``rev_7((K*rev_7(c) + m) mod 128)``. The unit writes the rows of a limb in
+the order u = 0, 1, 2 and so on, so that K*(2u+1) advances by 2K from one row
+to the next. Its permutation network applies ``t -> K*t + m`` to the
+bit-reversed column t = rev_7(c) in fixed levels: the scratchpad skew of the
+source row, a rotation by m, the sign and the power of 5 of K modulo 128
+(every odd K is +5^a or -5^a modulo 128), and the skew of the result row.
+The control of every level is computed from K and the row in the unit.
+
+The unit reads one row and writes one row per cycle once its pipeline is
+full, across limbs and steps, and stalls only on its scratchpad grants. A row
+is written 14 cycles after its read grant when both grants come at once.
+Words are moved unchanged, so no modulus entry is read and FIRST_MOD takes
+part in validation only. The result range must not overlap the input range
+(rule 18), so the unit never reads a word that the step has written. A step
+starts with the first row read of its first limb, and limbs finish in
+increasing order.
+
+The residue modulo 127 of every word is computed at the read and carried to
+the write through a second network of 7-bit lanes. That network applies the
+same permutation in the other order, the sign and the power of 5 first and
+then a rotation by ``K^-1 * m mod 128``, and its selects are computed by
+logic of their own. At the write the residue of every word is computed again
+and compared with the residue that arrived beside it (cause RESIDUE). The
+words read and the words written of each limb are summed at full width (48
+bits at N = 2^16) and compared once the limb's last row is written (cause
+AUT_SUM). Equal sums imply that the sum modulo q is preserved. A limb is
+reported finished only after both checks passed. The faults that each check
+covers are listed below.
+
+.. list-table:: Faults seen by the automorphism checks
+   :header-rows: 1
+
+   * - Fault
+     - Check
+   * - a word or its residue changed between the read and the write head
+     - RESIDUE
+   * - words sent to wrong lanes by a select of either network or by the
+       control of either, including permutations that keep the row's sum
+     - RESIDUE, unless the residues of the words involved are equal
+   * - a result row lost from or repeated by the output buffer
+     - AUT_SUM, unless the sums of the rows involved are equal
+   * - a word read with a double error
+     - SPAD_DED
+
+A wrong read or write row address is seen by neither check when the row's
+rotation stays right. The DETAIL of an automorphism event is listed below.
+
+.. list-table:: DETAIL of automorphism events
+   :header-rows: 1
+
+   * - Cause
+     - DETAIL
+   * - SPAD_DED
+     - bits 63:56 hold 1, bits 14:0 the scratchpad row read
+   * - RESIDUE
+     - bits 63:56 hold 2, bits 14:0 the scratchpad row written
+   * - AUT_SUM
+     - the sum of the words written in bits 63:32 and of the words read in
+       bits 31:0, each modulo 2^32
 
 Basis conversion
 ----------------

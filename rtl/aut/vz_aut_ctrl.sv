@@ -1,0 +1,418 @@
+// =============================================================================
+// vz_aut_ctrl.sv : automorphism step queue and limb set-up
+// =============================================================================
+
+// Limbs take one of two contexts in turn. Setting up a limb computes its row
+// bases, the walk constants and two separate decompositions of K (one for
+// the word network, one for the residue network), then waits for the
+// producer's limb, all while the other context runs.
+module vz_aut_ctrl
+  import vz_pkg::*;
+  import vz_aut_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // steps and progress
+  // the window fields of the command belong to the transfer units
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  step_cmd_t               step_cmd_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                    step_valid_i,
+  output logic                    step_ready_o,
+  output prog_query_t             prog_query_o,
+  input  logic        [LimbW-1:0] prog_count_i,
+
+  // job state
+  input  logic [NumJobs-1:0] abort_mask_i,
+  output logic [NumJobs-1:0] abort_o,
+  output logic [NumJobs-1:0] busy_o,
+
+  // limb contexts
+  output ctx_t [NumCtx-1:0] ctx_o,
+  output logic [NumCtx-1:0] ctx_live_o,
+  output logic [NumCtx-1:0] ctx_ready_o,
+  output logic [NumCtx-1:0] ctx_dead_o,
+  output logic [NumCtx-1:0] ctx_clear_o,
+  input  logic [NumCtx-1:0] ctx_free_i
+);
+
+  typedef struct packed {
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [StepW-1:0]    step;
+    logic [QueueW-1:0]   queue_index;
+    logic [LogNW-1:0]    log_n;
+    logic [PageW-1:0]    region;
+    logic [LimbW-1:0]    limbs;
+    logic [StepW-1:0]    producer;
+    logic                limb_sync;
+    logic [SlotW-1:0]    slot_in;
+    logic [SlotW-1:0]    slot_out;
+    logic [AutKW-1:0]    k;
+  } step_t;
+
+  typedef enum logic [1:0] {
+    PrepIdle,
+    PrepSetup,
+    PrepDerive,
+    PrepWait
+  } prep_e;
+
+  localparam int unsigned QPtrW = $clog2(QueueDepth);
+
+  // ===========================================================================
+  // Abort mask
+  // ===========================================================================
+
+  logic [NumJobs-1:0] abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= abort_mask_i;
+    end
+  end
+
+  assign abort_o = abort_q;
+
+  // ===========================================================================
+  // Step queue
+  // ===========================================================================
+
+  // the reserved words and the modulus fields are not used by a permutation
+  /* verilator lint_off UNUSEDSIGNAL */
+  aut_rec_t                  rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_t                     in_step;
+  step_t                     queue_q       [QueueDepth];
+  logic     [QueueDepth-1:0] queue_valid_q;
+  logic     [QueueDepth-1:0] queue_kill_q;
+  logic     [     QPtrW-1:0] head_q;
+  logic     [     QPtrW-1:0] tail_q;
+  logic                      push;
+  logic                      pop;
+
+  assign rec = aut_rec_t'(step_cmd_i.rec);
+  assign in_step = '{
+      job: step_cmd_i.job,
+      attempt: step_cmd_i.attempt,
+      step: step_cmd_i.step,
+      queue_index: step_cmd_i.queue,
+      log_n: step_cmd_i.log_n,
+      region: step_cmd_i.region_base,
+      limbs: rec.common.limb_count,
+      producer: rec.common.producer,
+      limb_sync: rec.common.has_producer && !rec.common.sync_whole,
+      slot_in: rec.slot_in,
+      slot_out: rec.slot_out,
+      k: rec.k
+    };
+
+  // no command is taken while in reset
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign step_ready_o = run_q && !queue_valid_q[tail_q];
+  assign push         = step_valid_i && step_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_kill_q  <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+    end else begin
+      for (int unsigned e = 0; e < QueueDepth; e++) begin
+        if (queue_valid_q[e] && abort_q[queue_q[e].job]) begin
+          queue_kill_q[e] <= 1'b1;
+        end
+      end
+      if (pop) begin
+        queue_valid_q[head_q] <= 1'b0;
+        head_q                <= head_q + 1'b1;
+      end
+      if (push) begin
+        queue_valid_q[tail_q] <= 1'b1;
+        queue_kill_q[tail_q]  <= 1'b0;
+        tail_q                <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[tail_q] <= in_step;
+    end
+  end
+
+  // ===========================================================================
+  // Current step
+  // ===========================================================================
+
+  prep_e             prep_q;
+  step_t             cur_q;
+  logic              cur_active_q;
+  logic  [LimbW-1:0] cur_limb_q;
+  logic              head_dead;
+  logic              take_step;
+  logic              limb_done;
+
+  assign head_dead = queue_kill_q[head_q] || abort_q[queue_q[head_q].job];
+  // a new step waits for the set-up of the last limb of the previous one
+  assign pop = queue_valid_q[head_q] && ((!cur_active_q && (prep_q == PrepIdle)) || head_dead);
+  assign take_step = pop && !head_dead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_active_q <= 1'b0;
+      cur_limb_q   <= '0;
+    end else begin
+      if (take_step) begin
+        cur_active_q <= 1'b1;
+        cur_limb_q   <= '0;
+      end else if (cur_active_q && abort_q[cur_q.job]) begin
+        cur_active_q <= 1'b0;
+      end else if (limb_done) begin
+        cur_limb_q <= cur_limb_q + 1'b1;
+        if (cur_limb_q + 1'b1 == cur_q.limbs) begin
+          cur_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_step) begin
+      cur_q <= queue_q[head_q];
+    end
+  end
+
+  // ===========================================================================
+  // Contexts
+  // ===========================================================================
+
+  logic [  CtxW-1:0] aptr_q;
+  ctx_t              ctx_q      [NumCtx];
+  logic [NumCtx-1:0] live_q;
+  logic [NumCtx-1:0] skip_q;
+  logic              alloc;
+  logic              prep_abort;
+
+  assign alloc = (prep_q == PrepIdle) && cur_active_q && !abort_q[cur_q.job] && !live_q[aptr_q];
+  assign prep_abort = abort_q[ctx_q[aptr_q].job];
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+    assign ctx_o[c]      = ctx_q[c];
+    assign ctx_dead_o[c] = live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job]);
+  end
+
+  assign ctx_live_o = live_q;
+
+  // ===========================================================================
+  // Limb set-up
+  // ===========================================================================
+
+  logic [   SlotW-1:0] slot_in_q;
+  logic [   SlotW-1:0] slot_out_q;
+  logic [   PageW-1:0] region_q;
+  logic [   AutKW-1:0] k_q;
+  logic [   LogNW-1:0] row_shift;
+  logic [   LogNW-1:0] acc_shift;
+  logic [SpadRowW-1:0] slot_row_in;
+  logic [SpadRowW-1:0] slot_row_out;
+  logic [SpadRowW-1:0] region_row;
+  logic                word_done;
+  logic                word_sign;
+  logic [    PowW-1:0] word_pow;
+  logic                res_done;
+  logic                res_sign;
+  logic [    PowW-1:0] res_pow;
+  logic [    ColW-1:0] res_inv;
+  logic                producer_ok;
+
+  // rows of a slot start at slot * N/128; the walk runs on 2N scaled to 2^17
+  assign row_shift    = ctx_q[aptr_q].log_n - LogNW'(ColW);
+  assign acc_shift    = LogNW'(LogNMax) - ctx_q[aptr_q].log_n;
+  assign slot_row_in  = SpadRowW'(slot_in_q) << row_shift;
+  assign slot_row_out = SpadRowW'(slot_out_q) << row_shift;
+  assign region_row   = SpadRowW'({region_q, 5'b0});
+  assign producer_ok  = !cur_q.limb_sync || (prog_count_i > ctx_q[aptr_q].limb);
+
+  // the word and residue networks take their permutations from separate logic
+  vz_aut_kdec u_kdec_word (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(alloc),
+    .k_i    (cur_q.k[ColW-1:0]),
+    .done_o (word_done),
+    .sign_o (word_sign),
+    .pow_o  (word_pow),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .inv_o  ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  vz_aut_kdec u_kdec_res (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(alloc),
+    .k_i    (cur_q.k[ColW-1:0]),
+    .done_o (res_done),
+    .sign_o (res_sign),
+    .pow_o  (res_pow),
+    .inv_o  (res_inv)
+  );
+
+  always_comb begin
+    limb_done = 1'b0;
+    if (prep_q == PrepWait) begin
+      limb_done = producer_ok || prep_abort;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_q      <= PrepIdle;
+      aptr_q      <= '0;
+      live_q      <= '0;
+      skip_q      <= '0;
+      ctx_ready_o <= '0;
+      ctx_clear_o <= '0;
+    end else begin
+      ctx_ready_o <= '0;
+      ctx_clear_o <= '0;
+      live_q      <= live_q & ~ctx_free_i;
+
+      unique case (prep_q)
+        PrepIdle: begin
+          if (alloc) begin
+            live_q[aptr_q]      <= 1'b1;
+            skip_q[aptr_q]      <= 1'b0;
+            ctx_clear_o[aptr_q] <= 1'b1;
+            prep_q              <= PrepSetup;
+          end
+        end
+        PrepSetup: begin
+          prep_q <= PrepDerive;
+        end
+        PrepDerive: begin
+          if (word_done) begin
+            prep_q <= PrepWait;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (limb_done) begin
+        prep_q              <= PrepIdle;
+        aptr_q              <= ~aptr_q;
+        ctx_ready_o[aptr_q] <= 1'b1;
+        if (prep_abort) begin
+          skip_q[aptr_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      ctx_q[aptr_q].job         <= cur_q.job;
+      ctx_q[aptr_q].attempt     <= cur_q.attempt;
+      ctx_q[aptr_q].step        <= cur_q.step;
+      ctx_q[aptr_q].queue_index <= cur_q.queue_index;
+      ctx_q[aptr_q].limb        <= cur_limb_q;
+      ctx_q[aptr_q].log_n       <= cur_q.log_n;
+      slot_in_q                 <= cur_q.slot_in + SlotW'(cur_limb_q);
+      slot_out_q                <= cur_q.slot_out + SlotW'(cur_limb_q);
+      region_q                  <= cur_q.region;
+      k_q                       <= cur_q.k;
+    end
+    if (prep_q == PrepSetup) begin
+      ctx_q[aptr_q].row_step <= RowW'(1) << acc_shift;
+      ctx_q[aptr_q].row_mask <= RowW'((RowW + 1)'(1) << row_shift) - 1'b1;
+      ctx_q[aptr_q].acc_init <= k_q << acc_shift;
+      ctx_q[aptr_q].acc_step <= k_q << (acc_shift + 1'b1);
+      ctx_q[aptr_q].base_in  <= region_row + slot_row_in;
+      ctx_q[aptr_q].skew_in  <= row_skew(slot_row_in);
+      ctx_q[aptr_q].base_out <= region_row + slot_row_out;
+      ctx_q[aptr_q].skew_out <= row_skew(slot_row_out);
+    end
+    if (word_done) begin
+      ctx_q[aptr_q].word_sign <= word_sign;
+      ctx_q[aptr_q].word_pow  <= word_pow;
+    end
+    if (res_done) begin
+      ctx_q[aptr_q].res_sign <= res_sign;
+      ctx_q[aptr_q].res_pow  <= res_pow;
+      ctx_q[aptr_q].res_inv  <= res_inv;
+    end
+  end
+
+  assign prog_query_o = '{job: ctx_q[aptr_q].job, step: cur_q.producer};
+
+  // ===========================================================================
+  // Busy
+  // ===========================================================================
+
+  always_comb begin
+    busy_o = '0;
+    for (int unsigned e = 0; e < QueueDepth; e++) begin
+      if (queue_valid_q[e] && !queue_kill_q[e]) begin
+        busy_o[queue_q[e].job] = 1'b1;
+      end
+    end
+    if (cur_active_q) begin
+      busy_o[cur_q.job] = 1'b1;
+    end
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (live_q[c]) begin
+        busy_o[ctx_q[c].job] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(step_valid_i));
+
+  a_aut_opcode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> (rec.common.opcode == OpAut));
+
+  a_log_n_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (step_cmd_i.log_n >= LogNW'(LogNMin)) && (step_cmd_i.log_n <= LogNW'(LogNMax)));
+
+  a_k_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> rec.k[0] && ((rec.k >> (step_cmd_i.log_n + 1'b1)) == '0));
+
+  a_limbs_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> (rec.common.limb_count != '0));
+
+  a_decomposed_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_done == res_done);
+
+  a_free_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ctx_free_i & ~live_q) == '0);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

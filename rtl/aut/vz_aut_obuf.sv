@@ -1,0 +1,211 @@
+// =============================================================================
+// vz_aut_obuf.sv : automorphism result buffer and scratchpad write client
+// =============================================================================
+
+// Result rows arrive in bank order and queue in a RAM, reaching the write
+// request through two flop stages, the head (presented) and a skid, as in
+// the NTT's result buffer. A RAM read is started only when its row will find
+// one of the two stages free. Rows of a dropped limb leave the head without
+// a request. The residue check and the write sum take the head itself.
+module vz_aut_obuf
+  import vz_pkg::*;
+  import vz_aut_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // results
+  input logic                           push_valid_i,
+  input logic [    CtxW-1:0]            push_ctx_i,
+  input logic [SpadRowW-1:0]            push_row_i,
+  input logic [   Lanes-1:0][WordW-1:0] push_data_i,
+  input logic [   Lanes-1:0][ ResW-1:0] push_res_i,
+
+  // limbs
+  input logic [NumCtx-1:0] ctx_dead_i,
+
+  // scratchpad write client
+  output spad_wr_req_t spad_wr_req_o,
+  input  logic         spad_wr_gnt_i,
+
+  // leaving rows, their write sum and their check
+  output logic                            pop_o,
+  output logic     [ CtxW-1:0]            pop_ctx_o,
+  output logic                            wr_valid_o,
+  output logic     [Lanes-1:0][WordW-1:0] wr_data_o,
+  output ctx_err_t                        err_o
+);
+
+  typedef struct packed {
+    logic [CtxW-1:0]             ctx;
+    logic [SpadRowW-1:0]         row;
+    logic [Lanes-1:0][WordW-1:0] data;
+    logic [Lanes-1:0][ResW-1:0]  res;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+  localparam int unsigned PtrW = $clog2(OutDepth);
+  localparam int unsigned CountW = $clog2(OutDepth + 1);
+
+  // ===========================================================================
+  // RAM queue
+  // ===========================================================================
+
+  logic                ram_rd;
+  logic   [  PtrW-1:0] wr_ptr_q;
+  logic   [  PtrW-1:0] rd_ptr_q;
+  logic   [CountW-1:0] count_q;
+  logic                inflight_q;
+  entry_t              push_entry;
+  entry_t              ram_entry;
+
+  assign push_entry = '{ctx: push_ctx_i, row: push_row_i, data: push_data_i, res: push_res_i};
+
+  vz_ram_1r1w #(
+    .Depth(OutDepth),
+    .Width(EntryW)
+  ) u_ram (
+    .clk_i    (clk_i),
+    .wr_en_i  (push_valid_i),
+    .wr_addr_i(wr_ptr_q),
+    .wr_data_i(push_entry),
+    .rd_en_i  (ram_rd),
+    .rd_addr_i(rd_ptr_q),
+    .rd_data_o(ram_entry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= ram_rd;
+      count_q    <= count_q + CountW'(push_valid_i) - CountW'(ram_rd);
+      if (push_valid_i) begin
+        wr_ptr_q <= (wr_ptr_q == PtrW'(OutDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (ram_rd) begin
+        rd_ptr_q <= (rd_ptr_q == PtrW'(OutDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Skid and head
+  // ===========================================================================
+
+  logic   skid_valid_q;
+  entry_t skid_q;
+  logic   head_valid_q;
+  entry_t head_q;
+  logic   head_drop;
+  logic   pop;
+  logic   head_free;
+  logic   head_load;
+  entry_t head_next;
+  logic   skid_load;
+  logic   skid_keep;
+
+  assign head_drop = ctx_dead_i[head_q.ctx];
+  assign pop = head_valid_q && (head_drop || spad_wr_gnt_i);
+  assign head_free = !head_valid_q || pop;
+  assign head_load = head_free && (skid_valid_q || inflight_q);
+  assign head_next = skid_valid_q ? skid_q : ram_entry;
+  assign skid_keep = skid_valid_q && !head_free;
+  assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
+
+  // two stages hold at most two rows, counting the one in the RAM output
+  assign ram_rd = (count_q != '0) &&
+                  ((2'(head_valid_q) + 2'(skid_valid_q) + 2'(inflight_q) - 2'(pop)) <= 2'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_keep || skid_load;
+      if (head_free) begin
+        head_valid_q <= head_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_load) begin
+      skid_q <= ram_entry;
+    end
+    if (head_load) begin
+      head_q <= head_next;
+    end
+  end
+
+  // every bank writes the same row
+  assign spad_wr_req_o = '{
+      valid: head_valid_q && !head_drop,
+      en: '1,
+      row: {NumBanks{head_q.row}},
+      data: head_q.data
+    };
+
+  assign pop_o = pop;
+  assign pop_ctx_o = head_q.ctx;
+  assign wr_valid_o = pop && !head_drop;
+  assign wr_data_o = head_q.data;
+
+  // ===========================================================================
+  // Write check
+  // ===========================================================================
+
+  logic [Lanes-1:0] bank_bad;
+
+  for (genvar b = 0; b < Lanes; b++) begin : gen_check
+    assign bank_bad[b] = (vz_res127(head_q.data[b]) != head_q.res[b]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.valid  <= pop && !head_drop && (|bank_bad);
+      err_o.ctx    <= head_q.ctx;
+      err_o.cause  <= CauseResidue;
+      err_o.detail <= {8'(SrcWrite), 41'b0, head_q.row};
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    {push_valid_i, spad_wr_gnt_i}
+  ));
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i |-> (count_q < CountW'(OutDepth)) || ram_rd);
+
+  a_stage_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inflight_q |-> (head_free || !skid_valid_q));
+
+  a_gnt_on_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
+
+  a_hold_until_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_wr_req_o.valid && !spad_wr_gnt_i |=> head_valid_q && $stable(
+    head_q
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
