@@ -223,8 +223,10 @@ def main():
                 transforms[key] = Transform(q, log_n)
             tr = transforms[key]
             if fill == "top":
-                # evaluation words just below q, so the sums come near 2^48
-                evals = [q - 1 - int(x) for x in rng.integers(0, 1 << 16, n)]
+                # a quarter of the words q-1, the rest just below, so the sums
+                # come near 2^48
+                below = rng.integers(0, 1 << 16, n) * (rng.integers(0, 4, n) != 0)
+                evals = [q - 1 - int(x) for x in below]
                 coeffs = tr.inverse(evals)
                 assert tr.forward(coeffs) == evals
             else:
