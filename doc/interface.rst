@@ -1073,9 +1073,20 @@ VMU_MAC and VMU_MAC_KEY are accumulated across terms in the lane registers
 and each result row is written once.
 
 The one-operand and constant forms (VMU_MULC) process 128 words per cycle,
-the two-operand forms 64, and VMU_MAC_KEY one key burst per two cycles, once
-the pipeline is full. The unit stalls only on its scratchpad grant or on a
-key burst that has not landed.
+the two-operand forms 64, and VMU_MAC_KEY one key burst per three cycles
+(three row reads), once the pipeline is full. The unit stalls only on its
+scratchpad grant or on a key burst that has not landed.
+
+Every operand row is read as one aligned 128-word row. Result rows of
+VMU_MULC are written whole. Result rows of the other forms are written as two
+half rows of 64 banks each, or whole while result rows queue up, so that load
+beats find half of the write banks free in every cycle of the key inner
+product.
+
+The DETAIL of a vector unit event holds the check source in bits 63:56 (0
+modulus lookup, 1 scratchpad read, 2 add or subtract, 3 multiply, 4
+accumulate, 5 write) and the row of the limb (word index divided by 128) in
+bits 8:0, or the modulus index for MOD_DED.
 
 Key material and the key ring
 -----------------------------
@@ -1100,7 +1111,9 @@ limbs whose checks passed. The vector unit reads a burst only once it has
 landed, and returns it by advancing ``key_rel_t.released`` after its last
 read of that burst. The load engine issues burst b only while
 ``b < released + R``. The unit reports result limb i finished only after
-key limb i passed its checks. The key context serves one step at a time
+key limb i passed its checks. It holds back the release of the step's last
+burst until every key limb of the step passed its checks, so the stream and
+its counts stay open until then. The key context serves one step at a time
 and is free again once every burst is released or the job is aborted, so a
 key stream never holds a context that a LOAD needs.
 

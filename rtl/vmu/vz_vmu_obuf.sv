@@ -1,0 +1,286 @@
+// =============================================================================
+// vz_vmu_obuf.sv : vector result buffer and scratchpad write client
+// =============================================================================
+
+// Result rows queue in a RAM and reach the write request through a head and
+// a skid stage, as in the NTT result buffer. A row of VMU_MULC, or any row
+// while a backlog waits, is written whole. Other rows go out as two halves
+// of 64 banks, which leaves the other half of the banks to load beats in
+// every cycle. Rows of a dropped limb leave the head without a request.
+module vz_vmu_obuf
+  import vz_pkg::*;
+  import vz_vmu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // result rows, SumAt; the entry keeps the write fields of the tag
+  input logic                push_valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input rd_tag_t             push_tag_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input rword_t  [Lanes-1:0] push_data_i,
+
+  // limbs
+  input ctx_t [NumCtx-1:0] ctx_i,
+  input logic [NumCtx-1:0] ctx_dead_i,
+
+  // scratchpad write client
+  output spad_wr_req_t spad_wr_req_o,
+  input  logic         spad_wr_gnt_i,
+
+  // leaving rows and their check
+  output logic                pop_o,
+  output logic     [CtxW-1:0] pop_ctx_o,
+  output ctx_err_t            err_o
+);
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic                full;
+    logic [SpadRowW-1:0] row;
+    logic [SwapW-1:0]    swap;
+    logic [RowW-1:0]     limb_row;
+    rword_t [Lanes-1:0]  data;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+  localparam int unsigned PtrW = $clog2(OutDepth);
+  localparam int unsigned CountW = $clog2(OutDepth + 1);
+
+  // ===========================================================================
+  // RAM queue
+  // ===========================================================================
+
+  logic                ram_rd;
+  logic   [  PtrW-1:0] wr_ptr_q;
+  logic   [  PtrW-1:0] rd_ptr_q;
+  logic   [CountW-1:0] count_q;
+  logic                inflight_q;
+  entry_t              push_entry;
+  entry_t              ram_entry;
+
+  assign push_entry = '{
+          ctx: push_tag_i.ctx,
+          full: push_tag_i.full,
+          row: push_tag_i.dest_row,
+          swap: push_tag_i.dest_swap,
+          limb_row: push_tag_i.row,
+          data: push_data_i
+      };
+
+  vz_ram_1r1w #(
+    .Depth(OutDepth),
+    .Width(EntryW)
+  ) u_ram (
+    .clk_i    (clk_i),
+    .wr_en_i  (push_valid_i),
+    .wr_addr_i(wr_ptr_q),
+    .wr_data_i(push_entry),
+    .rd_en_i  (ram_rd),
+    .rd_addr_i(rd_ptr_q),
+    .rd_data_o(ram_entry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= ram_rd;
+      count_q    <= count_q + CountW'(push_valid_i) - CountW'(ram_rd);
+      if (push_valid_i) begin
+        wr_ptr_q <= (wr_ptr_q == PtrW'(OutDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (ram_rd) begin
+        rd_ptr_q <= (rd_ptr_q == PtrW'(OutDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Skid and head
+  // ===========================================================================
+
+  logic                  skid_valid_q;
+  entry_t                skid_q;
+  logic                  head_valid_q;
+  logic                  head_full_q;
+  logic                  head_part_q;
+  logic                  head_drop;
+  logic                  last_part;
+  logic                  pop;
+  logic                  head_free;
+  logic                  head_load;
+  entry_t                head_next;
+  logic                  skid_load;
+  logic                  skid_keep;
+
+  logic   [    CtxW-1:0] head_ctx_q;
+  logic   [SpadRowW-1:0] head_row_q;
+  logic   [   SwapW-1:0] head_swap_q;
+  logic   [    RowW-1:0] head_limb_row_q;
+  rword_t [NumBanks-1:0] head_bank_q;
+
+  assign head_drop = ctx_dead_i[head_ctx_q];
+  assign last_part = head_full_q || head_part_q;
+  assign pop = head_valid_q && (head_drop || (spad_wr_gnt_i && last_part));
+  assign head_free = !head_valid_q || pop;
+  assign head_load = head_free && (skid_valid_q || inflight_q);
+  assign head_next = skid_valid_q ? skid_q : ram_entry;
+  assign skid_keep = skid_valid_q && !head_free;
+  assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
+
+  // two stages hold at most two rows, counting the one in the RAM output
+  assign ram_rd = (count_q != '0) &&
+                  ((2'(head_valid_q) + 2'(skid_valid_q) + 2'(inflight_q) - 2'(pop)) <= 2'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      head_valid_q <= 1'b0;
+      head_part_q  <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_keep || skid_load;
+      if (head_free) begin
+        head_valid_q <= head_load;
+        head_part_q  <= 1'b0;
+      end else if (spad_wr_gnt_i) begin
+        head_part_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_load) begin
+      skid_q <= ram_entry;
+    end
+  end
+
+  // bank b takes word b ^ {swap, 00000} of the row
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_ctx_q      <= head_next.ctx;
+      head_full_q     <= head_next.full || (count_q >= CountW'(BacklogRows));
+      head_row_q      <= head_next.row;
+      head_swap_q     <= head_next.swap;
+      head_limb_row_q <= head_next.limb_row;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        head_bank_q[b] <= head_next.data[swapped(BankW'(b), head_next.swap)];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write request
+  // ===========================================================================
+
+  logic                half_bank;
+  logic [NumBanks-1:0] bank_en;
+
+  // a half row holds words 64h to 64h+63, which sit in banks 64(h ^ swap[1]) up
+  assign half_bank = head_part_q ^ head_swap_q[SwapW-1];
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_en[b] = head_full_q || (1'(b >> HalfBit) == half_bank);
+    end
+  end
+
+  always_comb begin
+    spad_wr_req_o.valid = head_valid_q && !head_drop;
+    spad_wr_req_o.en    = bank_en;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      spad_wr_req_o.row[b]  = head_row_q;
+      spad_wr_req_o.data[b] = head_bank_q[b].value;
+    end
+  end
+
+  assign pop_o     = pop;
+  assign pop_ctx_o = head_ctx_q;
+
+  // ===========================================================================
+  // Write check
+  // ===========================================================================
+
+  logic [   WordW-1:0] head_modulus;
+  logic [NumBanks-1:0] bank_bad;
+  logic [NumBanks-1:0] bad_q;
+  logic                chk_valid_q;
+  logic [    CtxW-1:0] chk_ctx_q;
+  logic [    RowW-1:0] chk_row_q;
+
+  assign head_modulus = ctx_i[head_ctx_q].modulus.q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_check
+    assign bank_bad[bank] = bank_en[bank] && ((vz_res127(
+        head_bank_q[bank].value
+    ) != head_bank_q[bank].res) || (head_bank_q[bank].value >= head_modulus));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+      err_o       <= '0;
+    end else begin
+      chk_valid_q  <= spad_wr_req_o.valid && spad_wr_gnt_i;
+      err_o.valid  <= chk_valid_q && (|bad_q);
+      err_o.ctx    <= chk_ctx_q;
+      err_o.cause  <= CauseResidue;
+      err_o.detail <= {8'(SrcWrite), 47'b0, chk_row_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bad_q     <= bank_bad;
+    chk_ctx_q <= head_ctx_q;
+    chk_row_q <= head_limb_row_q;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {push_valid_i, spad_wr_gnt_i}
+  ));
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i |-> (count_q < CountW'(OutDepth)) || ram_rd);
+
+  a_stage_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inflight_q |-> (head_free || !skid_valid_q));
+
+  a_row_or_half :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_req_o.valid |-> ($countones(
+      spad_wr_req_o.en
+  ) == (head_full_q ? NumBanks : NumBanks / 2)));
+
+  a_gnt_on_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
+
+  a_hold_until_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_wr_req_o.valid && !spad_wr_gnt_i |=> head_valid_q && $stable(
+      head_row_q
+  ) && $stable(
+      head_part_q
+  ));
+
+  a_full_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_full_q && head_valid_q |-> !head_part_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
