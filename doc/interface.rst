@@ -1178,6 +1178,38 @@ reduced result (cause RESIDUE). The unit forms 64 products per cycle once
 its pipeline is full and stalls only on its scratchpad grant or a constant
 block that has not landed.
 
+BCU_EXT writes every scaled source before it forms a result, and a result
+limb reads a scaled word only after it has been written. The scaling pass
+reports no limb progress, so the watchdog budget of a BCU_EXT step must
+cover S*N/64 cycles of scaling ahead of the first result limb. Source words
+of BCU_EXT and BCU_RESCALE must be below their moduli, while BCU_LINCOMB
+takes any 32-bit source words, constants and addends. Every result word is
+below its modulus.
+
+The block is requested when the step starts. The constants of a limb are
+copied out of the constant RAM when the limb is set up, after the block has
+landed, so a corrected single error is counted once for every limb that
+reads the word. A request that has been presented is held until it is
+taken, also when its job is aborted in the meantime, and its block is then
+ignored.
+
+The DETAIL of a basis conversion event is listed below. LIMB is the result
+limb, or the source limb j for an error in the scaling pass.
+
+.. list-table:: Basis conversion event detail
+   :header-rows: 1
+
+   * - Cause
+     - DETAIL
+   * - MOD_DED
+     - modulus index in bits 5:0
+   * - CONST_DED
+     - word index within the block in bits 11:0
+   * - SPAD_DED, RESIDUE
+     - check in bits 63:56 (1 read, 2 scaling multiplier, 3 product
+       residues against the sum, 4 reduction, 5 write), term in bits 21:16
+       and 64-word chunk of the limb in bits 9:0
+
 
 Errors
 ======

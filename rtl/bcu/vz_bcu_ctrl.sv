@@ -1,0 +1,701 @@
+// =============================================================================
+// vz_bcu_ctrl.sv : step queue, constant block and limb set-up
+// =============================================================================
+
+// A step takes the constant RAM when it starts and fetches its block. Its
+// limbs (the scaled sources of BCU_EXT first, then the results) take one of
+// two contexts in turn. Setting up a limb looks up its modulus, derives the
+// reduction constants, and copies the limb's constants from the RAM once the
+// block has landed, all while the other context runs. The next step starts
+// once the last limb of this one is set up, which frees the RAM.
+module vz_bcu_ctrl
+  import vz_pkg::*;
+  import vz_bcu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // steps and progress
+  // the window fields of the command belong to the transfer units
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  step_cmd_t   step_cmd_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic        step_valid_i,
+  output logic        step_ready_o,
+  output step_tag_t   start_o,
+  output mod_rd_req_t mod_rd_req_o,
+  input  mod_rd_rsp_t mod_rd_rsp_i,
+
+  // job state
+  input  logic [NumJobs-1:0] abort_mask_i,
+  output logic [NumJobs-1:0] abort_o,
+  output logic [NumJobs-1:0] busy_o,
+
+  // constant block
+  output const_req_t        const_req_o,
+  input  logic              const_req_ready_i,
+  input  const_beat_t       const_beat_i,
+  output logic        [7:0] ecc_corr_o,
+
+  // limb constant writes
+  output logic                 cbuf_wr_valid_o,
+  output logic [CbufAddrW-1:0] cbuf_wr_addr_o,
+  output rword_t               cbuf_wr_data_o,
+
+  // limb contexts
+  output ctx_t     [NumCtx-1:0] ctx_o,
+  output logic     [NumCtx-1:0] ctx_live_o,
+  output logic     [NumCtx-1:0] ctx_ready_o,
+  output logic     [NumCtx-1:0] ctx_prepped_o,
+  output logic     [NumCtx-1:0] ctx_dead_o,
+  output logic     [NumCtx-1:0] ctx_clear_o,
+  input  logic     [NumCtx-1:0] ctx_free_i,
+  output ctx_err_t              prep_err_o
+);
+
+  typedef struct packed {
+    logic [JobW-1:0]      job;
+    logic [AttemptW-1:0]  attempt;
+    logic [StepW-1:0]     step;
+    logic [QueueW-1:0]    queue_index;
+    logic [LogNW-1:0]     log_n;
+    logic [PageW-1:0]     region;
+    kind_e                kind;
+    logic [ModIdxW-1:0]   first_mod;
+    logic [ModIdxW-1:0]   src_mod;
+    logic [LimbW-1:0]     limbs;
+    logic [SrcCountW-1:0] sources;
+    logic [SlotW-1:0]     slot_in;
+    logic [SlotW-1:0]     slot_out;
+    logic [SlotW-1:0]     slot_tmp;
+    logic [AxiAddrW-1:0]  const_addr;
+  } step_t;
+
+  typedef enum logic [3:0] {
+    PrepIdle,
+    PrepLookup,
+    PrepModulus,
+    PrepLastLookup,
+    PrepLastModulus,
+    PrepConst,
+    PrepFill,
+    PrepDrain
+  } prep_e;
+
+  localparam int unsigned QPtrW = $clog2(QueueDepth);
+  localparam int unsigned WordCntW = TermCntW + 1;
+  localparam int unsigned BlockW = ConstAddrW + 2;
+
+  // ===========================================================================
+  // Abort mask
+  // ===========================================================================
+
+  logic [NumJobs-1:0] abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q <= abort_mask_i;
+    end
+  end
+
+  assign abort_o = abort_q;
+
+  // ===========================================================================
+  // Step queue
+  // ===========================================================================
+
+  // words 6 to 15 of the record are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  bcu_rec_t                  rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_t                     in_step;
+  kind_e                     in_kind;
+  step_t                     queue_q       [QueueDepth];
+  logic     [QueueDepth-1:0] queue_valid_q;
+  logic     [QueueDepth-1:0] queue_kill_q;
+  logic     [     QPtrW-1:0] head_q;
+  logic     [     QPtrW-1:0] tail_q;
+  logic                      push;
+  logic                      pop;
+
+  assign rec = bcu_rec_t'(step_cmd_i.rec);
+
+  always_comb begin
+    unique case (rec.common.opcode)
+      OpBcuLinComb: in_kind = KindLinComb;
+      OpBcuRescale: in_kind = KindRescale;
+      default:      in_kind = KindExt;
+    endcase
+  end
+
+  assign in_step = '{
+          job: step_cmd_i.job,
+          attempt: step_cmd_i.attempt,
+          step: step_cmd_i.step,
+          queue_index: step_cmd_i.queue,
+          log_n: step_cmd_i.log_n,
+          region: step_cmd_i.region_base,
+          kind: in_kind,
+          first_mod: rec.common.first_mod,
+          src_mod: rec.src_mod,
+          limbs: rec.common.limb_count,
+          sources: rec.src_count,
+          slot_in: rec.slot_in,
+          slot_out: rec.slot_out,
+          slot_tmp: rec.slot_tmp,
+          const_addr: {rec.const_addr_hi, rec.const_addr_lo}
+      };
+
+  // no command is taken while in reset
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign step_ready_o = run_q && !queue_valid_q[tail_q];
+  assign push         = step_valid_i && step_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_kill_q  <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+    end else begin
+      for (int unsigned e = 0; e < QueueDepth; e++) begin
+        if (queue_valid_q[e] && abort_q[queue_q[e].job]) begin
+          queue_kill_q[e] <= 1'b1;
+        end
+      end
+      if (pop) begin
+        queue_valid_q[head_q] <= 1'b0;
+        head_q                <= head_q + 1'b1;
+      end
+      if (push) begin
+        queue_valid_q[tail_q] <= 1'b1;
+        queue_kill_q[tail_q]  <= 1'b0;
+        tail_q                <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[tail_q] <= in_step;
+    end
+  end
+
+  // ===========================================================================
+  // Current step and limb sequence
+  // ===========================================================================
+
+  prep_e                  prep_q;
+  step_t                  cur_q;
+  logic                   cur_active_q;
+  logic                   seq_scale_q;
+  logic [      LimbW-1:0] seq_idx_q;
+  logic [ ConstAddrW:0]   cbase_q;
+  logic                   send_q;
+  const_req_t             creq_q;
+  logic                   head_dead;
+  logic                   take_step;
+  logic                   limb_done;
+  logic [      LimbW-1:0] seq_count;
+  logic [   TermCntW-1:0] cstride;
+  logic [   TermCntW-1:0] cur_terms;
+  logic                   cur_addend;
+
+  assign head_dead = queue_kill_q[head_q] || abort_q[queue_q[head_q].job];
+  // a new step waits for the set-up of the last limb of the previous one
+  // and for its constant request to be taken
+  assign pop = queue_valid_q[head_q] &&
+               ((!cur_active_q && (prep_q == PrepIdle) && !send_q && !creq_q.valid) || head_dead);
+  assign take_step = pop && !head_dead;
+
+  always_comb begin
+    seq_count = cur_q.limbs;
+    if (seq_scale_q) begin
+      seq_count = LimbW'(cur_q.sources);
+    end else if (cur_q.kind == KindRescale) begin
+      seq_count = cur_q.limbs - 1'b1;
+    end
+  end
+
+  // terms and constant layout of the next limb
+  always_comb begin
+    cur_terms  = TermCntW'(cur_q.sources);
+    cur_addend = (cur_q.kind != KindExt);
+    cstride    = TermCntW'(cur_q.sources);
+    if (seq_scale_q) begin
+      cur_terms = TermCntW'(1);
+      cstride   = TermCntW'(1);
+    end else if (cur_q.kind == KindRescale) begin
+      cur_terms = TermCntW'(2);
+      cstride   = TermCntW'(3);
+    end else if (cur_q.kind == KindLinComb) begin
+      cstride = TermCntW'(cur_q.sources) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_active_q <= 1'b0;
+      seq_scale_q  <= 1'b0;
+      seq_idx_q    <= '0;
+      cbase_q      <= '0;
+      start_o      <= '0;
+    end else begin
+      start_o.valid <= take_step;
+      if (take_step) begin
+        cur_active_q    <= 1'b1;
+        seq_scale_q     <= (queue_q[head_q].kind == KindExt);
+        seq_idx_q       <= '0;
+        cbase_q         <= '0;
+        start_o.job     <= queue_q[head_q].job;
+        start_o.attempt <= queue_q[head_q].attempt;
+        start_o.step    <= queue_q[head_q].step;
+      end else if (cur_active_q && abort_q[cur_q.job]) begin
+        cur_active_q <= 1'b0;
+      end else if (limb_done) begin
+        cbase_q <= cbase_q + (ConstAddrW + 1)'(cstride);
+        if (seq_idx_q + 1'b1 == seq_count) begin
+          seq_idx_q <= '0;
+          if (seq_scale_q) begin
+            seq_scale_q <= 1'b0;
+          end else begin
+            cur_active_q <= 1'b0;
+          end
+        end else begin
+          seq_idx_q <= seq_idx_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_step) begin
+      cur_q <= queue_q[head_q];
+    end
+  end
+
+  // ===========================================================================
+  // Constant block
+  // ===========================================================================
+
+  logic [BlockW-1:0]      block_words;
+  logic [ConstBurstW-1:0] block_bursts;
+  logic                   landed_q;
+  logic                   owner_match;
+
+  // words of the block, padded to whole bursts
+  always_comb begin
+    unique case (cur_q.kind)
+      KindExt:     block_words = BlockW'(cur_q.sources) * BlockW'(cur_q.limbs + 1'b1);
+      KindLinComb: block_words = BlockW'(cur_q.limbs) * BlockW'(cur_q.sources + 1'b1);
+      default:     block_words = BlockW'(cur_q.limbs - 1'b1) * BlockW'(3);
+    endcase
+  end
+
+  assign block_bursts = ConstBurstW'((block_words + BlockW'(BurstWords - 1)) >> 8);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_q   <= 1'b0;
+      creq_q   <= '0;
+      landed_q <= 1'b0;
+    end else begin
+      send_q <= take_step;
+      if (send_q) begin
+        creq_q <= '{
+            valid: 1'b1,
+            job: cur_q.job,
+            attempt: cur_q.attempt,
+            step: cur_q.step,
+            queue: cur_q.queue_index,
+            log_n: cur_q.log_n,
+            addr: cur_q.const_addr,
+            bursts: block_bursts,
+            mod_index: cur_q.first_mod
+        };
+      end else if (const_req_ready_i) begin
+        creq_q.valid <= 1'b0;
+      end
+      if (take_step) begin
+        landed_q <= 1'b0;
+      end else if (const_beat_i.done && owner_match) begin
+        landed_q <= 1'b1;
+      end
+    end
+  end
+
+  assign const_req_o = creq_q;
+
+  // beats of any other job or attempt are ignored
+  assign owner_match = (const_beat_i.job == cur_q.job) && (const_beat_i.attempt == cur_q.attempt);
+
+  logic                  fill_rd_valid;
+  logic [ConstAddrW-1:0] fill_rd_addr;
+  logic [  WordCntW-1:0] fill_rd_word;
+  logic                  fill_valid;
+  logic [     WordW-1:0] fill_data;
+  logic                  fill_double;
+  logic [ConstAddrW-1:0] fill_addr;
+  logic [  WordCntW-1:0] fill_word;
+
+  vz_bcu_const #(
+    .tag_t(logic [WordCntW-1:0])
+  ) u_const (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .wr_valid_i (const_beat_i.valid && owner_match && !landed_q),
+    .wr_beat_i  (const_beat_i.beat),
+    .wr_data_i  (const_beat_i.data),
+    .rd_valid_i (fill_rd_valid),
+    .rd_addr_i  (fill_rd_addr),
+    .rd_tag_i   (fill_rd_word),
+    .rd_valid_o (fill_valid),
+    .rd_data_o  (fill_data),
+    .rd_double_o(fill_double),
+    .rd_addr_o  (fill_addr),
+    .rd_tag_o   (fill_word),
+    .ecc_corr_o (ecc_corr_o)
+  );
+
+  // ===========================================================================
+  // Contexts
+  // ===========================================================================
+
+  logic [  CtxW-1:0] aptr_q;
+  ctx_t              ctx_q     [NumCtx];
+  logic [NumCtx-1:0] live_q;
+  logic [NumCtx-1:0] skip_q;
+  logic [NumCtx-1:0] prepped_q;
+  logic              alloc;
+  logic              prep_abort;
+
+  logic              recip_start;
+  logic              recip_cancel;
+  logic              recip_busy;
+  logic              recip_done;
+  fold_t             recip_fold;
+
+  assign alloc = (prep_q == PrepIdle) && cur_active_q && !abort_q[cur_q.job] && !live_q[aptr_q];
+  assign prep_abort = abort_q[ctx_q[aptr_q].job];
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      ctx_q[aptr_q].job <= cur_q.job;
+      ctx_q[aptr_q].attempt <= cur_q.attempt;
+      ctx_q[aptr_q].step <= cur_q.step;
+      ctx_q[aptr_q].queue_index <= cur_q.queue_index;
+      ctx_q[aptr_q].limb <= seq_idx_q;
+      ctx_q[aptr_q].scale <= seq_scale_q;
+      ctx_q[aptr_q].rescale <= !seq_scale_q && (cur_q.kind == KindRescale);
+      ctx_q[aptr_q].after_scale <= !seq_scale_q && (cur_q.kind == KindExt);
+      ctx_q[aptr_q].log_n <= cur_q.log_n;
+      ctx_q[aptr_q].region <= cur_q.region;
+      ctx_q[aptr_q].terms <= cur_terms;
+      ctx_q[aptr_q].addend <= '{value: '0, res: '0};
+      if (seq_scale_q) begin
+        ctx_q[aptr_q].src_slot <= cur_q.slot_in + SlotW'(seq_idx_q);
+        ctx_q[aptr_q].dst_slot <= cur_q.slot_tmp + SlotW'(seq_idx_q);
+      end else begin
+        ctx_q[aptr_q].dst_slot <= cur_q.slot_out + SlotW'(seq_idx_q);
+        unique case (cur_q.kind)
+          KindExt:     ctx_q[aptr_q].src_slot <= cur_q.slot_tmp;
+          KindLinComb: ctx_q[aptr_q].src_slot <= cur_q.slot_in;
+          default:     ctx_q[aptr_q].src_slot <= cur_q.slot_in + SlotW'(seq_idx_q);
+        endcase
+      end
+      ctx_q[aptr_q].alt_slot <= cur_q.slot_in + SlotW'(cur_q.limbs - 1'b1);
+    end
+
+    if ((prep_q == PrepModulus) && mod_rd_rsp_i.valid) begin
+      ctx_q[aptr_q].modulus <= '{
+          q: mod_rd_rsp_i.entry.q,
+          mu: mod_rd_rsp_i.entry.mu,
+          k: mod_rd_rsp_i.entry.k,
+          res_q: vz_res127(mod_rd_rsp_i.entry.q)
+      };
+    end
+
+    // r = (x + h) mod q_last with h = (q_last - 1) / 2
+    if ((prep_q == PrepLastModulus) && mod_rd_rsp_i.valid) begin
+      ctx_q[aptr_q].last_q <= '{
+          value: mod_rd_rsp_i.entry.q,
+          res: vz_res127(mod_rd_rsp_i.entry.q)
+      };
+      ctx_q[aptr_q].half <= '{
+          value: mod_rd_rsp_i.entry.q >> 1,
+          res: vz_res127(mod_rd_rsp_i.entry.q >> 1)
+      };
+    end
+
+    if (recip_done) begin
+      ctx_q[aptr_q].fold <= recip_fold;
+    end
+
+    if (fill_valid && (fill_word == WordCntW'(ctx_q[aptr_q].terms))) begin
+      ctx_q[aptr_q].addend <= '{value: fill_data, res: vz_res127(fill_data)};
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
+    assign ctx_o[c]      = ctx_q[c];
+    assign ctx_dead_o[c] = live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job]);
+  end
+
+  assign ctx_live_o    = live_q;
+  assign ctx_prepped_o = prepped_q;
+
+  // ===========================================================================
+  // Limb set-up
+  // ===========================================================================
+
+  logic [ConstAddrW:0] fill_base_q;
+  logic [WordCntW-1:0] fill_words_q;
+  logic [WordCntW-1:0] word_q;
+  logic [         1:0] fill_inflight_q;
+  logic                fill_last;
+  logic                fill_fail;
+  logic                mod_fail;
+
+  assign fill_last    = (word_q + 1'b1 == fill_words_q);
+  assign fill_fail    = fill_valid && fill_double;
+  assign mod_fail     = mod_rd_rsp_i.valid && mod_rd_rsp_i.ded &&
+                        ((prep_q == PrepModulus) || (prep_q == PrepLastModulus));
+
+  assign recip_start  = (prep_q == PrepModulus) && mod_rd_rsp_i.valid && !mod_rd_rsp_i.ded &&
+                        !ctx_q[aptr_q].scale;
+  assign recip_cancel = recip_busy && (prep_abort || skip_q[aptr_q] || mod_fail || fill_fail);
+
+  vz_bcu_recip u_recip (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .start_i (recip_start),
+    .cancel_i(recip_cancel),
+    .p_i     (mod_rd_rsp_i.entry.q),
+    .k_i     (mod_rd_rsp_i.entry.k),
+    .busy_o  (recip_busy),
+    .done_o  (recip_done),
+    .fold_o  (recip_fold)
+  );
+
+  assign limb_done = (prep_q == PrepDrain) && (fill_inflight_q == '0) && !recip_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_q          <= PrepIdle;
+      aptr_q          <= '0;
+      word_q          <= '0;
+      fill_base_q     <= '0;
+      fill_words_q    <= '0;
+      fill_inflight_q <= '0;
+      live_q          <= '0;
+      skip_q          <= '0;
+      prepped_q       <= '0;
+      ctx_ready_o     <= '0;
+      ctx_clear_o     <= '0;
+      mod_rd_req_o    <= '0;
+    end else begin
+      ctx_ready_o        <= '0;
+      ctx_clear_o        <= '0;
+      mod_rd_req_o.valid <= 1'b0;
+      fill_inflight_q    <= {fill_inflight_q[0], fill_rd_valid};
+      live_q             <= live_q & ~ctx_free_i;
+      prepped_q          <= prepped_q & ~ctx_free_i;
+
+      // a double error in a constant or the modulus table drops the limb
+      if (fill_fail || mod_fail) begin
+        skip_q[aptr_q] <= 1'b1;
+      end
+
+      unique case (prep_q)
+        PrepIdle: begin
+          if (alloc) begin
+            live_q[aptr_q]      <= 1'b1;
+            skip_q[aptr_q]      <= 1'b0;
+            ctx_clear_o[aptr_q] <= 1'b1;
+            mod_rd_req_o.valid  <= 1'b1;
+            mod_rd_req_o.index  <= (seq_scale_q ? cur_q.src_mod : cur_q.first_mod) +
+                                   ModIdxW'(seq_idx_q);
+            fill_base_q         <= cbase_q;
+            fill_words_q        <= WordCntW'(cur_terms) + WordCntW'(cur_addend && !seq_scale_q);
+            prep_q              <= PrepLookup;
+          end
+        end
+        PrepLookup: begin
+          prep_q <= PrepModulus;
+        end
+        PrepModulus: begin
+          if (mod_rd_rsp_i.valid) begin
+            if (mod_rd_rsp_i.ded) begin
+              prep_q <= PrepDrain;
+            end else if (ctx_q[aptr_q].rescale) begin
+              mod_rd_req_o.valid <= 1'b1;
+              mod_rd_req_o.index <= cur_q.first_mod + ModIdxW'(cur_q.limbs - 1'b1);
+              prep_q             <= PrepLastLookup;
+            end else begin
+              prep_q <= PrepConst;
+            end
+          end
+        end
+        PrepLastLookup: begin
+          prep_q <= PrepLastModulus;
+        end
+        PrepLastModulus: begin
+          if (mod_rd_rsp_i.valid) begin
+            prep_q <= mod_rd_rsp_i.ded ? PrepDrain : PrepConst;
+          end
+        end
+        PrepConst: begin
+          word_q <= '0;
+          if (prep_abort) begin
+            prep_q <= PrepDrain;
+          end else if (landed_q) begin
+            prep_q <= PrepFill;
+          end
+        end
+        PrepFill: begin
+          word_q <= word_q + 1'b1;
+          if (fill_last || prep_abort || skip_q[aptr_q]) begin
+            prep_q <= PrepDrain;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (limb_done) begin
+        prep_q              <= PrepIdle;
+        aptr_q              <= ~aptr_q;
+        prepped_q[aptr_q]   <= 1'b1;
+        ctx_ready_o[aptr_q] <= 1'b1;
+        if (prep_abort) begin
+          skip_q[aptr_q] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fill_rd_valid = (prep_q == PrepFill) && !prep_abort && !skip_q[aptr_q];
+  assign fill_rd_addr  = ConstAddrW'(fill_base_q + (ConstAddrW + 1)'(word_q));
+  assign fill_rd_word  = word_q;
+
+  // ===========================================================================
+  // Limb constant writes and set-up errors
+  // ===========================================================================
+
+  // index of the last lookup, for the event detail
+  logic [ModIdxW-1:0] mod_rd_req_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (mod_rd_req_o.valid) begin
+      mod_rd_req_index_q <= mod_rd_req_o.index;
+    end
+  end
+
+  assign cbuf_wr_valid_o = fill_valid && (fill_word < WordCntW'(ctx_q[aptr_q].terms));
+  assign cbuf_wr_addr_o  = {aptr_q, TermIdxW'(fill_word)};
+  assign cbuf_wr_data_o  = '{value: fill_data, res: vz_res127(fill_data)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_err_o <= '0;
+    end else begin
+      prep_err_o.valid <= fill_fail || mod_fail;
+      prep_err_o.ctx   <= aptr_q;
+      if (fill_fail) begin
+        prep_err_o.cause  <= CauseConstDed;
+        prep_err_o.detail <= {8'(SrcPrep), 44'b0, fill_addr};
+      end else begin
+        prep_err_o.cause  <= CauseModDed;
+        prep_err_o.detail <= {8'(SrcPrep), 50'b0, mod_rd_req_index_q};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Busy
+  // ===========================================================================
+
+  always_comb begin
+    busy_o = '0;
+    for (int unsigned e = 0; e < QueueDepth; e++) begin
+      if (queue_valid_q[e] && !queue_kill_q[e]) begin
+        busy_o[queue_q[e].job] = 1'b1;
+      end
+    end
+    if (cur_active_q || send_q) begin
+      busy_o[cur_q.job] = 1'b1;
+    end
+    if (creq_q.valid) begin
+      busy_o[creq_q.job] = 1'b1;
+    end
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (live_q[c]) begin
+        busy_o[ctx_q[c].job] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {step_valid_i, mod_rd_rsp_i.valid, const_beat_i.valid, const_beat_i.done, const_req_ready_i}
+  ));
+
+  a_bcu_opcode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (rec.common.opcode inside {OpBcuExt, OpBcuRescale, OpBcuLinComb}));
+
+  a_log_n_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (step_cmd_i.log_n >= LogNW'(LogNMin)) && (step_cmd_i.log_n <= LogNW'(LogNMax)));
+
+  a_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (rec.common.limb_count != '0) && (rec.common.limb_count <= LimbW'(MaxLimbs)) &&
+      ((in_kind == KindRescale) ? ((rec.src_count == '0) && (rec.common.limb_count > 1)) :
+        ((rec.src_count != '0) && (rec.src_count <= SrcCountW'(MaxTerms)))));
+
+  a_block_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    send_q |-> (block_words <= BlockW'(ConstWords)));
+
+  a_modulus_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mod_rd_req_o.valid |=> mod_rd_rsp_i.valid);
+
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    creq_q.valid && !const_req_ready_i |=> creq_q.valid && $stable(creq_q));
+
+  a_fill_after_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_rd_valid |-> landed_q);
+
+  a_free_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (ctx_free_i & ~(live_q & prepped_q)) == '0);
+
+  a_recip_idle_at_alloc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !recip_busy);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

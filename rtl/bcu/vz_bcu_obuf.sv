@@ -1,0 +1,268 @@
+// =============================================================================
+// vz_bcu_obuf.sv : conversion result buffer and scratchpad write client
+// =============================================================================
+
+// Results queue in a RAM and reach the write request through two flop
+// stages, the head (presented) and a skid. A RAM read is started only when
+// its word will find one of the two stages free one cycle later, counting a
+// head that leaves in the same cycle. Results of a dropped limb leave the
+// head without a request.
+module vz_bcu_obuf
+  import vz_pkg::*;
+  import vz_bcu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // results
+  input logic               push_valid_i,
+  // the placement of the read is not needed for the write
+  /* verilator lint_off UNUSEDSIGNAL */
+  input beat_t              push_beat_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input rword_t [Lanes-1:0] push_data_i,
+
+  // limbs
+  input ctx_t [NumCtx-1:0] ctx_i,
+  input logic [NumCtx-1:0] ctx_dead_i,
+
+  // scratchpad write client
+  output spad_wr_req_t spad_wr_req_o,
+  input  logic         spad_wr_gnt_i,
+
+  // leaving results and their check
+  output logic                pop_o,
+  output logic     [CtxW-1:0] pop_ctx_o,
+  output logic                scaled_o,
+  output ctx_err_t            err_o
+);
+
+  // the chunk address is computed on entry, which keeps it off the RAM read path
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic                scale;
+    logic [ChunkW-1:0]   chunk;
+    logic [RelAddrW-1:0] rel;
+    rword_t [Lanes-1:0]  data;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+  localparam int unsigned PtrW = $clog2(OutDepth);
+  localparam int unsigned CountW = $clog2(OutDepth + 1);
+
+  // ===========================================================================
+  // RAM queue
+  // ===========================================================================
+
+  logic                  ram_rd;
+  logic   [    PtrW-1:0] wr_ptr_q;
+  logic   [    PtrW-1:0] rd_ptr_q;
+  logic   [  CountW-1:0] count_q;
+  logic                  inflight_q;
+  logic   [RelAddrW-1:0] push_rel;
+  entry_t                push_entry;
+  entry_t                ram_entry;
+
+  // the chunk address needs the destination slot and size of the limb
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t                  push_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign push_ctx = ctx_i[push_beat_i.ctx];
+  assign push_rel = (RelAddrW'(push_ctx.dst_slot) << push_ctx.log_n) |
+                    (RelAddrW'(push_beat_i.chunk) << LaneW);
+  assign push_entry = '{
+          ctx: push_beat_i.ctx,
+          scale: push_beat_i.scale,
+          chunk: push_beat_i.chunk,
+          rel: push_rel,
+          data: push_data_i
+      };
+
+  vz_ram_1r1w #(
+    .Depth(OutDepth),
+    .Width(EntryW)
+  ) u_ram (
+    .clk_i    (clk_i),
+    .wr_en_i  (push_valid_i),
+    .wr_addr_i(wr_ptr_q),
+    .wr_data_i(push_entry),
+    .rd_en_i  (ram_rd),
+    .rd_addr_i(rd_ptr_q),
+    .rd_data_o(ram_entry)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      count_q    <= '0;
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= ram_rd;
+      count_q    <= count_q + CountW'(push_valid_i) - CountW'(ram_rd);
+      if (push_valid_i) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (ram_rd) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Skid and head
+  // ===========================================================================
+
+  logic   skid_valid_q;
+  entry_t skid_q;
+  logic   head_valid_q;
+  entry_t head_q;
+  logic   head_drop;
+  logic   pop;
+  logic   head_free;
+  logic   head_load;
+  entry_t head_next;
+  logic   skid_load;
+  logic   skid_keep;
+
+  assign head_drop = ctx_dead_i[head_q.ctx];
+  assign pop = head_valid_q && (head_drop || spad_wr_gnt_i);
+  assign head_free = !head_valid_q || pop;
+  assign head_load = head_free && (skid_valid_q || inflight_q);
+  assign head_next = skid_valid_q ? skid_q : ram_entry;
+  assign skid_keep = skid_valid_q && !head_free;
+  assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
+
+  // two stages hold at most two results, counting the one in the RAM output
+  assign ram_rd = (count_q != '0) &&
+                  ((2'(head_valid_q) + 2'(skid_valid_q) + 2'(inflight_q) - 2'(pop)) <= 2'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      skid_valid_q <= skid_keep || skid_load;
+      if (head_free) begin
+        head_valid_q <= head_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (skid_load) begin
+      skid_q <= ram_entry;
+    end
+  end
+
+  // ===========================================================================
+  // Write request
+  // ===========================================================================
+
+  // the limb fields give the region only
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctx_t             next_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BankW-1:0] next_bank;
+  logic             head_half_q;
+  logic             head_flip_q;
+  logic [SpadRowW-1:0] head_row_q;
+
+  assign next_ctx  = ctx_i[head_next.ctx];
+  assign next_bank = vz_skew_bank(head_next.rel);
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q      <= head_next;
+      head_half_q <= next_bank[BankW-1];
+      head_flip_q <= next_bank[BankW-2];
+      head_row_q  <= vz_spad_row(next_ctx.region, head_next.rel);
+    end
+  end
+
+  // bank {half, f, b} takes lane {f ^ flip, b}
+  logic [NumBanks-1:0][WordW-1:0] bank_data;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+    localparam int unsigned Low = bank % Lanes;
+
+    logic [LaneW-1:0] lane;
+
+    assign lane = {1'(Low / 32) ^ head_flip_q, 5'(Low % 32)};
+    assign spad_wr_req_o.en[bank]  = (bank / Lanes == 1) == head_half_q;
+    assign spad_wr_req_o.row[bank] = head_row_q;
+    assign bank_data[bank]         = head_q.data[lane].value;
+  end
+
+  assign spad_wr_req_o.valid = head_valid_q && !head_drop;
+  assign spad_wr_req_o.data  = bank_data;
+
+  assign pop_o     = pop;
+  assign pop_ctx_o = head_q.ctx;
+  assign scaled_o  = pop && !head_drop && head_q.scale;
+
+  // ===========================================================================
+  // Write check
+  // ===========================================================================
+
+  logic [WordW-1:0] head_modulus;
+  logic [Lanes-1:0] lane_bad;
+
+  assign head_modulus = ctx_i[head_q.ctx].modulus.q;
+
+  for (genvar l = 0; l < Lanes; l++) begin : gen_check
+    assign lane_bad[l] = (vz_res127(head_q.data[l].value) != head_q.data[l].res) ||
+                         (head_q.data[l].value >= head_modulus);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.valid  <= pop && !head_drop && (|lane_bad);
+      err_o.ctx    <= head_q.ctx;
+      err_o.cause  <= CauseResidue;
+      err_o.detail <= {8'(SrcWrite), 46'b0, ChunkW'(head_q.chunk)};
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {push_valid_i, spad_wr_gnt_i}
+  ));
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_valid_i |-> (count_q < CountW'(OutDepth)) || ram_rd);
+
+  a_stage_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inflight_q |-> (head_free || !skid_valid_q));
+
+  a_half_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_req_o.valid |-> ($countones(
+      spad_wr_req_o.en
+  ) == Lanes));
+
+  a_gnt_on_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
+
+  a_hold_until_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_wr_req_o.valid && !spad_wr_gnt_i |=> head_valid_q && $stable(
+      head_q
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
