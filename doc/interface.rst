@@ -1168,16 +1168,18 @@ covers are listed below.
      - Check
    * - a word or its residue changed between the read and the write head
      - RESIDUE
-   * - words sent to wrong lanes by a select of either network or by the
-       control of either, including permutations that keep the row's sum
+   * - words sent to wrong lanes by a select of either network, or by the
+       walk or the decomposition of K of either, including permutations that
+       keep the row's sum
      - RESIDUE, unless the residues of the words involved are equal
    * - a result row lost from or repeated by the output buffer
      - AUT_SUM, unless the sums of the rows involved are equal
    * - a word read with a double error
      - SPAD_DED
 
-A wrong read or write row address is seen by neither check when the row's
-rotation stays right. The DETAIL of an automorphism event is listed below.
+A wrong read or write row address, or a fault in the limb constants that
+both walks start from, is seen by neither check when every row's rotation
+stays right. The DETAIL of an automorphism event is listed below.
 
 .. list-table:: DETAIL of automorphism events
    :header-rows: 1

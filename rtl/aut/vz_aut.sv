@@ -380,6 +380,36 @@ module vz_aut
     {busy_o, step_ready_o, unit_prog_o.start.valid, unit_prog_o.limb.valid, err_event_o.valid}
   ));
 
+  // cycles since each job's abort, saturating
+  localparam int unsigned AbortBound = 64;
+  localparam int unsigned AgeW = $clog2(AbortBound) + 1;
+
+  logic [AgeW-1:0] abort_age[NumJobs];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        abort_age[j] <= '0;
+      end
+    end else begin
+      for (int unsigned j = 0; j < NumJobs; j++) begin
+        if (!abort_mask_i[j]) begin
+          abort_age[j] <= '0;
+        end else if (abort_age[j] != '1) begin
+          abort_age[j] <= abort_age[j] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_abort_read_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_rd_req_o.valid |-> (32'(abort_age[ctx[gnt_tag.ctx].job]) < AbortBound));
+
+  a_abort_write_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    spad_wr_req_o.valid |-> (32'(abort_age[ctx[wr_pop_ctx].job]) < AbortBound));
+
   a_full_read_rows :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_rd_req_o.valid |-> (&spad_rd_req_o.en));
 
