@@ -613,7 +613,8 @@ module tb_vz_aut;
       ));
     check((limbs_at_abort == 1) && (limbs_done[14][0] == limbs_at_abort),
           "abort: the second limb is not reported after the abort");
-    repeat (4) @(posedge clk);
+    // the mask stays past the abort bound, as it does until the entry restarts
+    repeat (80) @(posedge clk);
     abort_mask[14] = 1'b0;
     clear_job(14);
     send_step(14, 2, 0, case_log_n, 0, case_k, case_limbs, 0, case_limbs, 0, 0, 0);
