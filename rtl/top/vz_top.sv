@@ -36,7 +36,7 @@ module vz_top
   localparam int unsigned WrAut        = 3;
   localparam int unsigned WrBcu        = 4;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
-                                                        (1 << ExecNtt));
+                                                        (1 << ExecNtt) | (1 << ExecBcu));
 
   // ===========================================================================
   // Reset
