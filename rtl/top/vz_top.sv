@@ -37,7 +37,7 @@ module vz_top
   localparam int unsigned WrBcu        = 4;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
                                                         (1 << ExecNtt) | (1 << ExecVmu) |
-                                                        (1 << ExecAut));
+                                                        (1 << ExecAut) | (1 << ExecBcu));
 
   // ===========================================================================
   // Reset
