@@ -63,6 +63,11 @@ package vz_pkg;
   localparam logic [1:0]  AxiRespSlvErr = 2'b10;
   localparam logic [1:0]  AxiRespDecErr = 2'b11;
 
+  // transfer beats in the scratchpad: one 16-bank group each, bank bits 6:4
+  localparam int unsigned SpadGroups   = NumBanks / BeatWords;
+  localparam int unsigned SpadGroupW   = 3;
+  localparam int unsigned SpadYieldAfter = 7;
+
   // APB4 subordinate
   localparam int unsigned ApbAddrW     = 16;
   localparam int unsigned ApbDataW     = 32;

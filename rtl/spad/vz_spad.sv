@@ -5,9 +5,11 @@
 module vz_spad
   import vz_pkg::*;
 #(
-  parameter vz_cfg_t     Cfg          = VzDefaultCfg,
-  parameter int unsigned NumRdClients = 2,
-  parameter int unsigned NumWrClients = 2
+  parameter vz_cfg_t     Cfg           = VzDefaultCfg,
+  parameter int unsigned NumRdCompute  = 1,
+  parameter int unsigned NumWrCompute  = 1,
+  // longest wait of a transfer beat that the compute clients allow
+  parameter int unsigned XferWaitBound = 16
 ) (
   input logic     clk_i,
   input logic     rst_ni,
@@ -16,12 +18,21 @@ module vz_spad
   input vz_regs_t regs_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  spad_rd_req_t [NumRdClients-1:0] rd_req_i,
-  output logic         [NumRdClients-1:0] rd_gnt_o,
-  output spad_rd_rsp_t [NumRdClients-1:0] rd_rsp_o,
+  // compute clients, whole requests
+  input  spad_rd_req_t [NumRdCompute-1:0] rd_req_i,
+  output logic         [NumRdCompute-1:0] rd_gnt_o,
+  output spad_rd_rsp_t [NumRdCompute-1:0] rd_rsp_o,
 
-  input  spad_wr_req_t [NumWrClients-1:0] wr_req_i,
-  output logic         [NumWrClients-1:0] wr_gnt_o,
+  input  spad_wr_req_t [NumWrCompute-1:0] wr_req_i,
+  output logic         [NumWrCompute-1:0] wr_gnt_o,
+
+  // transfer clients, one grant per 16-bank group
+  input  spad_rd_req_t                    xfer_rd_req_i,
+  output logic         [  SpadGroups-1:0] xfer_rd_gnt_o,
+  output spad_rd_rsp_t                    xfer_rd_rsp_o,
+
+  input  spad_wr_req_t                    xfer_wr_req_i,
+  output logic         [  SpadGroups-1:0] xfer_wr_gnt_o,
 
   output logic             clear_done_o,
   output logic       [7:0] ecc_corr_o,
@@ -29,8 +40,11 @@ module vz_spad
 );
 
   localparam int unsigned AddrW = $clog2(Cfg.SpadRows);
-  localparam int unsigned NumWrSrc = NumWrClients + 1;
-  localparam int unsigned ScrubWr = NumWrClients;
+  localparam int unsigned NumRdSrc = NumRdCompute + 1;
+  localparam int unsigned NumWrSrc = NumWrCompute + 1;
+  localparam int unsigned XferRd = NumRdCompute;
+  localparam int unsigned XferWr = NumWrCompute;
+  localparam int unsigned ScrubWr = NumWrCompute;
   localparam int unsigned CountW = 8;
   localparam int unsigned TreeNodes = 2 * NumBanks - 1;
 
@@ -69,33 +83,38 @@ module vz_spad
   // Read arbitration
   // ===========================================================================
 
-  logic [NumRdClients-1:0]               rd_valid;
-  logic [NumRdClients-1:0][NumBanks-1:0] rd_en;
-  logic [NumRdClients-1:0]               rd_gnt;
+  logic [NumRdCompute-1:0]               rd_valid;
+  logic [NumRdCompute-1:0][NumBanks-1:0] rd_en;
+  logic [NumRdCompute-1:0]               rd_gnt;
+  logic [  SpadGroups-1:0]               xfer_rd_gnt;
   logic                                  scrub_rd_go;
   logic                                  scrub_rd_force;
   logic [       AddrW-1:0]               scrub_row;
 
   always_comb begin
-    for (int c = 0; c < NumRdClients; c++) begin
+    for (int c = 0; c < NumRdCompute; c++) begin
       rd_valid[c] = rd_req_i[c].valid && clear_done_q;
       rd_en[c]    = rd_req_i[c].en;
     end
   end
 
   // a forced scrub slot takes every bank for one cycle
-  vz_spad_arb #(
-    .NumClients(NumRdClients)
-  ) u_rd_arb (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .block_i(scrub_rd_force),
-    .valid_i(rd_valid),
-    .en_i   (rd_en),
-    .gnt_o  (rd_gnt)
+  vz_spad_side #(
+    .NumClients(NumRdCompute)
+  ) u_rd_side (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .block_i     (scrub_rd_force || !clear_done_q),
+    .valid_i     (rd_valid),
+    .en_i        (rd_en),
+    .gnt_o       (rd_gnt),
+    .xfer_valid_i(xfer_rd_req_i.valid),
+    .xfer_en_i   (xfer_rd_req_i.en),
+    .xfer_gnt_o  (xfer_rd_gnt)
   );
 
-  assign rd_gnt_o = rd_gnt;
+  assign rd_gnt_o      = rd_gnt;
+  assign xfer_rd_gnt_o = xfer_rd_gnt;
 
   // ===========================================================================
   // Write arbitration
@@ -104,13 +123,14 @@ module vz_spad
   logic [NumWrSrc-1:0]               wr_valid;
   logic [NumWrSrc-1:0][NumBanks-1:0] wr_en;
   logic [NumWrSrc-1:0]               wr_gnt;
+  logic [SpadGroups-1:0]             xfer_wr_gnt;
   logic                              scrub_wr_req;
   logic [NumBanks-1:0]               scrub_wr_en;
   logic [NumBanks-1:0][   WordW-1:0] scrub_wr_data;
 
-  // the scrub write-back competes as the last client
+  // the scrub write-back competes as the last compute client
   always_comb begin
-    for (int c = 0; c < NumWrClients; c++) begin
+    for (int c = 0; c < NumWrCompute; c++) begin
       wr_valid[c] = wr_req_i[c].valid && clear_done_q;
       wr_en[c]    = wr_req_i[c].en;
     end
@@ -118,67 +138,83 @@ module vz_spad
     wr_en[ScrubWr]    = scrub_wr_en;
   end
 
-  vz_spad_arb #(
+  vz_spad_side #(
     .NumClients(NumWrSrc)
-  ) u_wr_arb (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .block_i(!clear_done_q),
-    .valid_i(wr_valid),
-    .en_i   (wr_en),
-    .gnt_o  (wr_gnt)
+  ) u_wr_side (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .block_i     (!clear_done_q),
+    .valid_i     (wr_valid),
+    .en_i        (wr_en),
+    .gnt_o       (wr_gnt),
+    .xfer_valid_i(xfer_wr_req_i.valid),
+    .xfer_en_i   (xfer_wr_req_i.en),
+    .xfer_gnt_o  (xfer_wr_gnt)
   );
 
-  assign wr_gnt_o = wr_gnt[NumWrClients-1:0];
+  assign wr_gnt_o      = wr_gnt[NumWrCompute-1:0];
+  assign xfer_wr_gnt_o = xfer_wr_gnt;
 
   // ===========================================================================
   // Banks
   // ===========================================================================
 
-  logic [NumBanks-1:0][       WordW-1:0] bank_data;
-  logic [NumBanks-1:0][NumRdClients-1:0] bank_poison;
-  logic [NumBanks-1:0]                   bank_single;
-  logic [NumBanks-1:0]                   bank_double;
-  logic [NumBanks-1:0]                   bank_wr_hit;
+  logic [NumBanks-1:0][   WordW-1:0] bank_data;
+  logic [NumBanks-1:0][NumRdSrc-1:0] bank_poison;
+  logic [NumBanks-1:0]               bank_single;
+  logic [NumBanks-1:0]               bank_double;
+  logic [NumBanks-1:0]               bank_wr_hit;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    logic [NumRdClients-1:0]            rd_en_bank;
-    logic [NumRdClients-1:0][AddrW-1:0] rd_row_bank;
-    logic [NumWrClients-1:0]            wr_en_bank;
-    logic [NumWrClients-1:0][AddrW-1:0] wr_row_bank;
-    logic [NumWrClients-1:0][WordW-1:0] wr_data_bank;
-    logic                               ram_wr_en;
-    logic [       AddrW-1:0]            ram_wr_addr;
-    logic [       CodeW-1:0]            ram_wr_data;
-    logic                               ram_rd_en;
-    logic [       AddrW-1:0]            ram_rd_addr;
-    logic [       CodeW-1:0]            ram_rd_data;
+    logic [NumRdSrc-1:0]            rd_gnt_bank;
+    logic [NumRdSrc-1:0]            rd_en_bank;
+    logic [NumRdSrc-1:0][AddrW-1:0] rd_row_bank;
+    logic [NumWrSrc-1:0]            wr_gnt_bank;
+    logic [NumWrSrc-1:0]            wr_en_bank;
+    logic [NumWrSrc-1:0][AddrW-1:0] wr_row_bank;
+    logic [NumWrSrc-1:0][WordW-1:0] wr_data_bank;
+    logic                           ram_wr_en;
+    logic [   AddrW-1:0]            ram_wr_addr;
+    logic [   CodeW-1:0]            ram_wr_data;
+    logic                           ram_rd_en;
+    logic [   AddrW-1:0]            ram_rd_addr;
+    logic [   CodeW-1:0]            ram_rd_data;
 
+    // the transfer client is the last source, granted by the bank's group
     always_comb begin
-      for (int c = 0; c < NumRdClients; c++) begin
+      for (int c = 0; c < NumRdCompute; c++) begin
+        rd_gnt_bank[c] = rd_gnt[c];
         rd_en_bank[c]  = rd_req_i[c].en[b];
         rd_row_bank[c] = rd_req_i[c].row[b][AddrW-1:0];
       end
-      for (int c = 0; c < NumWrClients; c++) begin
+      rd_gnt_bank[XferRd] = xfer_rd_gnt[b/BeatWords];
+      rd_en_bank[XferRd]  = xfer_rd_req_i.en[b];
+      rd_row_bank[XferRd] = xfer_rd_req_i.row[b][AddrW-1:0];
+      for (int c = 0; c < NumWrCompute; c++) begin
+        wr_gnt_bank[c]  = wr_gnt[c];
         wr_en_bank[c]   = wr_req_i[c].en[b];
         wr_row_bank[c]  = wr_req_i[c].row[b][AddrW-1:0];
         wr_data_bank[c] = wr_req_i[c].data[b];
       end
+      wr_gnt_bank[XferWr]  = xfer_wr_gnt[b/BeatWords];
+      wr_en_bank[XferWr]   = xfer_wr_req_i.en[b];
+      wr_row_bank[XferWr]  = xfer_wr_req_i.row[b][AddrW-1:0];
+      wr_data_bank[XferWr] = xfer_wr_req_i.data[b];
     end
 
     vz_spad_bank #(
-      .NumRdClients(NumRdClients),
-      .NumWrClients(NumWrClients),
+      .NumRdClients(NumRdSrc),
+      .NumWrClients(NumWrSrc),
       .AddrW       (AddrW)
     ) u_bank (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .rd_gnt_i     (rd_gnt),
+      .rd_gnt_i     (rd_gnt_bank),
       .rd_en_i      (rd_en_bank),
       .rd_row_i     (rd_row_bank),
       .scrub_rd_i   (scrub_rd_go),
       .scrub_row_i  (scrub_row),
-      .wr_gnt_i     (wr_gnt[NumWrClients-1:0]),
+      .wr_gnt_i     (wr_gnt_bank),
       .wr_en_i      (wr_en_bank),
       .wr_row_i     (wr_row_bank),
       .wr_data_i    (wr_data_bank),
@@ -217,15 +253,15 @@ module vz_spad
   // Read responses
   // ===========================================================================
 
-  logic [SpadRdLatency-1:0][NumRdClients-1:0] rd_gnt_pipe_q;
-  logic [SpadRdLatency-1:0]                   scrub_rd_pipe_q;
+  logic [SpadRdLatency-1:0][NumRdSrc-1:0] rd_gnt_pipe_q;
+  logic [SpadRdLatency-1:0]               scrub_rd_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_gnt_pipe_q   <= '0;
       scrub_rd_pipe_q <= '0;
     end else begin
-      rd_gnt_pipe_q[0]   <= rd_gnt;
+      rd_gnt_pipe_q[0]   <= {xfer_rd_gnt != '0, rd_gnt};
       scrub_rd_pipe_q[0] <= scrub_rd_go;
       for (int s = 1; s < SpadRdLatency; s++) begin
         rd_gnt_pipe_q[s]   <= rd_gnt_pipe_q[s-1];
@@ -236,12 +272,17 @@ module vz_spad
 
   // data is shared by all clients, poison is masked per owner
   always_comb begin
-    for (int c = 0; c < NumRdClients; c++) begin
+    for (int c = 0; c < NumRdCompute; c++) begin
       rd_rsp_o[c].valid = rd_gnt_pipe_q[SpadRdLatency-1][c];
       rd_rsp_o[c].data  = bank_data;
       for (int b = 0; b < NumBanks; b++) begin
         rd_rsp_o[c].poison[b] = bank_poison[b][c];
       end
+    end
+    xfer_rd_rsp_o.valid = rd_gnt_pipe_q[SpadRdLatency-1][XferRd];
+    xfer_rd_rsp_o.data  = bank_data;
+    for (int b = 0; b < NumBanks; b++) begin
+      xfer_rd_rsp_o.poison[b] = bank_poison[b][XferRd];
     end
   end
 
@@ -257,7 +298,7 @@ module vz_spad
     .enable_i    (regs_i.scrub_en),
     .interval_i  (regs_i.scrub_interval),
     .clear_done_i(clear_done_q),
-    .client_rd_i (rd_valid != '0),
+    .client_rd_i ((rd_valid != '0) || xfer_rd_req_i.valid),
     .rd_go_o     (scrub_rd_go),
     .rd_force_o  (scrub_rd_force),
     .row_o       (scrub_row),
@@ -309,33 +350,23 @@ module vz_spad
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned RdWaitBound = NumRdClients + 2;
-  localparam int unsigned WrWaitBound = NumWrClients + 2;
-
   a_clear_done_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_done_o |=> clear_done_o);
   a_scrub_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_rd_go |-> (rd_gnt == '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    scrub_rd_go |-> (rd_gnt == '0) && (xfer_rd_gnt == '0));
   a_scrub_wr_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) scrub_wr_req |-> clear_done_q);
+  a_xfer_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (xfer_rd_gnt != '0) || (xfer_wr_gnt != '0) |-> clear_done_q);
 
-  for (genvar c = 0; c < NumRdClients; c++) begin : g_assert_rd
-    logic        [NumBanks-1:0] row_bad;
-    int unsigned                wait_q;
+  for (genvar c = 0; c < NumRdCompute; c++) begin : g_assert_rd
+    logic [NumBanks-1:0] row_bad;
 
     always_comb begin
       for (int b = 0; b < NumBanks; b++) begin
         row_bad[b] = rd_req_i[c].en[b] && (32'(rd_req_i[c].row[b]) >= Cfg.SpadRows);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= 0;
-      end else if (rd_req_i[c].valid && !rd_gnt_o[c] && clear_done_o) begin
-        wait_q <= wait_q + 1;
-      end else begin
-        wait_q <= 0;
       end
     end
 
@@ -351,27 +382,14 @@ module vz_spad
     assert property (@(posedge clk_i) disable iff (!rst_ni) rd_rsp_o[c].valid |-> $past(
         rd_gnt_o[c], SpadRdLatency
     ));
-    a_wait_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < RdWaitBound);
   end
 
-  for (genvar c = 0; c < NumWrClients; c++) begin : g_assert_wr
-    logic        [NumBanks-1:0] row_bad;
-    int unsigned                wait_q;
+  for (genvar c = 0; c < NumWrCompute; c++) begin : g_assert_wr
+    logic [NumBanks-1:0] row_bad;
 
     always_comb begin
       for (int b = 0; b < NumBanks; b++) begin
         row_bad[b] = wr_req_i[c].en[b] && (32'(wr_req_i[c].row[b]) >= Cfg.SpadRows);
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= 0;
-      end else if (wr_req_i[c].valid && !wr_gnt_o[c] && clear_done_o) begin
-        wait_q <= wait_q + 1;
-      end else begin
-        wait_q <= 0;
       end
     end
 
@@ -380,9 +398,60 @@ module vz_spad
       wr_gnt_o[c] |-> wr_req_i[c].valid && clear_done_o);
     a_gnt_row :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wr_gnt_o[c] |-> (row_bad == '0));
-    a_wait_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q < WrWaitBound);
   end
+
+  // transfer beats: rows in range, read data three cycles after the grant
+  logic [NumBanks-1:0] xfer_row_bad;
+
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      xfer_row_bad[b] = (xfer_rd_gnt[b/BeatWords] && xfer_rd_req_i.en[b] &&
+                         (32'(xfer_rd_req_i.row[b]) >= Cfg.SpadRows)) ||
+                        (xfer_wr_gnt[b/BeatWords] && xfer_wr_req_i.en[b] &&
+                         (32'(xfer_wr_req_i.row[b]) >= Cfg.SpadRows));
+    end
+  end
+
+  a_xfer_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_row_bad == '0);
+
+  // The wait bound depends on how long the compute clients hold a group, so
+  // it is checked here, where their number and kind are known.
+  int unsigned xfer_rd_wait_q[SpadGroups];
+  int unsigned xfer_wr_wait_q[SpadGroups];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xfer_rd_wait_q <= '{default: 0};
+      xfer_wr_wait_q <= '{default: 0};
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (!xfer_rd_req_i.valid || !xfer_rd_req_i.en[g*BeatWords] || xfer_rd_gnt[g]) begin
+          xfer_rd_wait_q[g] <= 0;
+        end else if (clear_done_q && !scrub_rd_force) begin
+          xfer_rd_wait_q[g] <= xfer_rd_wait_q[g] + 1;
+        end
+        if (!xfer_wr_req_i.valid || !xfer_wr_req_i.en[g*BeatWords] || xfer_wr_gnt[g]) begin
+          xfer_wr_wait_q[g] <= 0;
+        end else if (clear_done_q) begin
+          xfer_wr_wait_q[g] <= xfer_wr_wait_q[g] + 1;
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_assert_xfer_wait
+    a_xfer_rd_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_rd_wait_q[g] <= XferWaitBound);
+    a_xfer_wr_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_wr_wait_q[g] <= XferWaitBound);
+  end
+  a_xfer_rsp_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (xfer_rd_gnt != '0) |-> ##SpadRdLatency xfer_rd_rsp_o.valid);
+  a_xfer_rsp_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    xfer_rd_rsp_o.valid |-> $past(xfer_rd_gnt != '0, SpadRdLatency));
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

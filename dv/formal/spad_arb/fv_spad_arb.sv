@@ -1,12 +1,13 @@
 // =============================================================================
-// fv_spad_arb.sv : bank arbiter exclusion, grant and wait bound
+// fv_spad_arb.sv : scratchpad side arbiter, compute first, transfer beats after
 // =============================================================================
 
 module fv_spad_arb
   import vz_pkg::*;
 #(
   parameter int unsigned NumClients = 2,
-  // a held request is granted within this many cycles that are not blocked
+  // a held compute request is granted within this many cycles that are
+  // neither blocked nor yielded to a transfer beat
   parameter int unsigned Bound      = NumClients + 2,
   parameter int unsigned Cycles     = 20000
 ) (
@@ -15,11 +16,14 @@ module fv_spad_arb
   input logic                                rst_ni,
   input logic                                block_i,
   input logic [NumClients-1:0]               valid_i,
-  input logic [NumClients-1:0][NumBanks-1:0] en_i
+  input logic [NumClients-1:0][NumBanks-1:0] en_i,
+  input logic                                xfer_valid_i,
+  input logic [  NumBanks-1:0]               xfer_en_i
 `endif
 );
 
   localparam int unsigned WaitW = $clog2(Bound + 1);
+  localparam int unsigned LostW = $clog2(SpadYieldAfter + 2);
 
   // ===========================================================================
   // Simulation inputs
@@ -31,10 +35,15 @@ module fv_spad_arb
   logic                                block_i;
   logic [NumClients-1:0]               valid_i;
   logic [NumClients-1:0][NumBanks-1:0] en_i;
+  logic                                xfer_valid_i;
+  logic [  NumBanks-1:0]               xfer_en_i;
   int                                  cycle;
   int                                  grants;
   int                                  conflicts;
+  int                                  yields;
+  int                                  beats;
   logic [NumClients-1:0]               gnt_seen;
+  logic [SpadGroups-1:0]               xfer_seen;
 `endif
 
   // ===========================================================================
@@ -42,29 +51,62 @@ module fv_spad_arb
   // ===========================================================================
 
   logic [NumClients-1:0] gnt;
+  logic [SpadGroups-1:0] xfer_gnt;
 
-  vz_spad_arb #(
+  vz_spad_side #(
     .NumClients(NumClients)
-  ) u_arb (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .block_i(block_i),
-    .valid_i(valid_i),
-    .en_i   (en_i),
-    .gnt_o  (gnt)
+  ) u_side (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .block_i     (block_i),
+    .valid_i     (valid_i),
+    .en_i        (en_i),
+    .gnt_o       (gnt),
+    .xfer_valid_i(xfer_valid_i),
+    .xfer_en_i   (xfer_en_i),
+    .xfer_gnt_o  (xfer_gnt)
   );
 
   // ===========================================================================
-  // Shared banks among granted clients
+  // Request shapes and shared banks
   // ===========================================================================
 
-  logic shared_bank;
+  logic [SpadGroups-1:0]                 presented;
+  logic [SpadGroups-1:0]                 whole;
+  logic [NumClients-1:0]                 full;
+  logic [NumClients-1:0]                 overlapped;
+  logic [  NumBanks-1:0]                 granted_banks;
+  logic                                  shared_bank;
+  logic                                  full_granted;
 
   always_comb begin
-    shared_bank = 1'b0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      presented[g] = xfer_valid_i && xfer_en_i[g*BeatWords];
+      whole[g]     = (xfer_en_i[g*BeatWords+:BeatWords] == '0) ||
+                     (xfer_en_i[g*BeatWords+:BeatWords] == '1);
+    end
+    shared_bank   = 1'b0;
+    full_granted  = 1'b0;
+    granted_banks = '0;
     for (int i = 0; i < NumClients; i++) begin
-      for (int j = i + 1; j < NumClients; j++) begin
-        shared_bank |= gnt[i] && gnt[j] && |(en_i[i] & en_i[j]);
+      full[i]       = (en_i[i] == '1);
+      overlapped[i] = 1'b0;
+      for (int j = 0; j < NumClients; j++) begin
+        if (i != j && gnt[j] && |(en_i[i] & en_i[j])) begin
+          overlapped[i] = 1'b1;
+          if (gnt[i]) begin
+            shared_bank = 1'b1;
+          end
+        end
+      end
+      if (gnt[i]) begin
+        granted_banks |= en_i[i];
+        full_granted |= full[i];
+      end
+    end
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (xfer_gnt[g] && (granted_banks[g*BeatWords+:BeatWords] != '0)) begin
+        shared_bank = 1'b1;
       end
     end
   end
@@ -73,22 +115,47 @@ module fv_spad_arb
   // Wait counters
   // ===========================================================================
 
-  // Cycles that a request has waited, not counting blocked cycles, in which
-  // nothing is granted. It saturates one above the bound so a miss stays seen.
+  // A transfer beat counts the cycles in a row it lost while a full-side
+  // request was granted. After seven, full-side requests are held back while
+  // it waits, and those cycles do not count against a compute request. Both
+  // counts saturate one above their bound so a miss stays seen.
   logic [NumClients-1:0]            waiting_q;
   logic [NumClients-1:0][WaitW-1:0] wait_q;
+  logic [SpadGroups-1:0]            held_q;
+  logic [SpadGroups-1:0][LostW-1:0] lost_q;
+  logic [SpadGroups-1:0]            aged;
+  logic [NumClients-1:0]            held_back;
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      aged[g] = presented[g] && (lost_q[g] >= LostW'(SpadYieldAfter));
+    end
+    for (int c = 0; c < NumClients; c++) begin
+      held_back[c] = full[c] && (aged != '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= '0;
       wait_q    <= '0;
+      held_q    <= '0;
+      lost_q    <= '0;
     end else begin
       for (int c = 0; c < NumClients; c++) begin
         waiting_q[c] <= valid_i[c] && !gnt[c];
         if (!valid_i[c] || gnt[c]) begin
           wait_q[c] <= '0;
-        end else if (!block_i && (wait_q[c] != WaitW'(Bound))) begin
+        end else if (!block_i && !held_back[c] && (wait_q[c] != WaitW'(Bound))) begin
           wait_q[c] <= wait_q[c] + 1'b1;
+        end
+      end
+      for (int g = 0; g < SpadGroups; g++) begin
+        held_q[g] <= presented[g] && !xfer_gnt[g];
+        if (!presented[g] || xfer_gnt[g]) begin
+          lost_q[g] <= '0;
+        end else if (full_granted && (lost_q[g] != LostW'(SpadYieldAfter + 1))) begin
+          lost_q[g] <= lost_q[g] + 1'b1;
         end
       end
     end
@@ -104,15 +171,20 @@ module fv_spad_arb
     forever #5 clk_i = !clk_i;
   end
 
-  // Requests touch a few banks out of eight so that they collide often. An
-  // ungranted request stays valid and may change its banks.
+  // Compute requests fill the side one time in six, else take a few banks
+  // in two groups so that they collide often. An ungranted request stays
+  // valid and may change its banks. Transfer beats are held until granted.
   initial begin
-    rst_ni    = 1'b0;
-    block_i   = 1'b0;
-    valid_i   = '0;
-    en_i      = '0;
-    grants    = 0;
-    conflicts = 0;
+    rst_ni       = 1'b0;
+    block_i      = 1'b0;
+    valid_i      = '0;
+    en_i         = '0;
+    xfer_valid_i = 1'b0;
+    xfer_en_i    = '0;
+    grants       = 0;
+    conflicts    = 0;
+    yields       = 0;
+    beats        = 0;
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk_i);
       rst_ni  = (cycle >= 2) && ($urandom_range(999) != 0);
@@ -122,28 +194,45 @@ module fv_spad_arb
           valid_i[c] = rst_ni && ($urandom_range(99) < 70);
         end
         if ($urandom_range(3) == 0 || !valid_i[c]) begin
-          en_i[c] = '0;
-          for (int b = 0; b < 3; b++) begin
-            en_i[c][$urandom_range(7)] = 1'b1;
+          if ($urandom_range(5) == 0) begin
+            en_i[c] = '1;
+          end else begin
+            en_i[c] = '0;
+            for (int b = 0; b < 3; b++) begin
+              en_i[c][BeatWords*$urandom_range(1)+$urandom_range(BeatWords-1)] = 1'b1;
+            end
           end
         end
       end
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (!rst_ni || xfer_seen[g] || !xfer_en_i[g*BeatWords]) begin
+          xfer_en_i[g*BeatWords+:BeatWords] = (rst_ni && $urandom_range(99) < 40) ? '1 : '0;
+        end
+      end
+      xfer_valid_i = (xfer_en_i != '0);
     end
-    if (grants == 0 || conflicts == 0) begin
-      $fatal(1, "fv_spad_arb: no grant or no bank conflict seen");
+    if (grants == 0 || conflicts == 0 || yields == 0 || beats == 0) begin
+      $fatal(1, "fv_spad_arb: no grant, conflict, yield or transfer beat seen");
     end
-    $display("fv_spad_arb NumClients=%0d: %0d cycles, %0d grants, %0d cycles with a conflict",
-             NumClients, Cycles, grants, conflicts);
+    $display("fv_spad_arb NumClients=%0d: %0d cycles, %0d grants, %0d conflicts, %0d yields, %0d beats",
+             NumClients, Cycles, grants, conflicts, yields, beats);
     $finish;
   end
 
-  // the grant of the cycle just ended, before the priority update
+  // the grants of the cycle just ended, before the priority update
   always @(posedge clk_i) begin
-    gnt_seen <= gnt;
+    gnt_seen  <= gnt;
+    xfer_seen <= xfer_gnt;
     if (rst_ni) begin
       grants <= grants + $countones(gnt);
+      beats  <= beats + $countones(xfer_gnt);
       if ((valid_i & ~gnt) != '0 && gnt != '0) begin
         conflicts <= conflicts + 1;
+      end
+      for (int c = 0; c < NumClients; c++) begin
+        if (valid_i[c] && held_back[c] && !block_i) begin
+          yields <= yields + 1;
+        end
       end
     end
   end
@@ -168,19 +257,33 @@ module fv_spad_arb
     end
   end
 
-  // an ungranted request stays valid, its banks may change
+  // an ungranted request stays valid, its banks may change; a transfer beat
+  // covers whole groups and stays until granted
   f_hold: assume property (@(posedge clk_i) !rst_ni || ((waiting_q & ~valid_i) == '0));
+  f_whole: assume property (@(posedge clk_i) !rst_ni || !xfer_valid_i || (whole == '1));
+  f_beat_held: assume property (@(posedge clk_i) !rst_ni || ((held_q & ~presented) == '0));
 
   f_exclusive: assert property (@(posedge clk_i) !rst_ni || !shared_bank);
   f_gnt_valid: assert property (@(posedge clk_i) !rst_ni || ((gnt & ~valid_i) == '0));
-  f_gnt_block: assert property (@(posedge clk_i) !rst_ni || !block_i || (gnt == '0));
+  f_beat_valid: assert property (@(posedge clk_i) !rst_ni || ((xfer_gnt & ~presented) == '0));
+  f_gnt_block: assert property (@(posedge clk_i)
+    !rst_ni || !block_i || ((gnt == '0) && (xfer_gnt == '0)));
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     f_wait_bound: assert property (@(posedge clk_i) !rst_ni || (wait_q[c] < WaitW'(Bound)));
+    f_partial_first: assert property (@(posedge clk_i)
+      !rst_ni || !valid_i[c] || full[c] || block_i || gnt[c] || overlapped[c]);
     c_wait_long: cover property (@(posedge clk_i)
       rst_ni && gnt[c] && (wait_q[c] == WaitW'(NumClients - 1)));
   end
 
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_group
+    f_share: assert property (@(posedge clk_i)
+      !rst_ni || (lost_q[g] <= LostW'(SpadYieldAfter)));
+  end
+
+  c_yield: cover property (@(posedge clk_i)
+    rst_ni && valid_i[0] && held_back[0] && !block_i && (xfer_gnt == '1));
   c_all: cover property (@(posedge clk_i) rst_ni && (gnt == '1));
 `else
   a_exclusive: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -189,16 +292,26 @@ module fv_spad_arb
   a_gnt_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (gnt & ~valid_i) == '0);
 
+  a_beat_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (xfer_gnt & ~presented) == '0);
+
   a_gnt_block: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_i |-> gnt == '0);
+    block_i |-> gnt == '0 && xfer_gnt == '0);
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     a_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i[c] && !gnt[c] |=> valid_i[c]);
 
-    // no window of Bound unblocked cycles with the request held and lost
     a_wait_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      not ((valid_i[c] && !gnt[c]) throughout (!block_i [-> Bound])));
+      wait_q[c] < WaitW'(Bound));
+
+    a_partial_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i[c] && !full[c] && !block_i && !gnt[c] |-> overlapped[c]);
+  end
+
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_group
+    a_share: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_q[g] <= LostW'(SpadYieldAfter));
   end
 `endif
   // verilog_format: on

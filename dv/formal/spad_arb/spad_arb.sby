@@ -1,5 +1,5 @@
 # =============================================================================
-# spad_arb.sby : scratchpad arbiter proof, two to four clients
+# spad_arb.sby : scratchpad side arbiter proof, two to four compute clients
 # =============================================================================
 
 [tasks]
@@ -19,14 +19,15 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-clients2: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=2
-clients3: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3
-clients4: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=4
-tight3: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3 -G Bound=3
-cover: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3
+clients2: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv vz_spad_side.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=2
+clients3: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv vz_spad_side.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3
+clients4: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv vz_spad_side.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=4
+tight3: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv vz_spad_side.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3 -G Bound=3
+cover: read_slang -D FORMAL vz_pkg.sv vz_spad_arb.sv vz_spad_side.sv fv_spad_arb.sv --top fv_spad_arb -G NumClients=3
 prep -top fv_spad_arb
 
 [files]
 ../../../rtl/pkg/vz_pkg.sv
 ../../../rtl/spad/vz_spad_arb.sv
+../../../rtl/spad/vz_spad_side.sv
 fv_spad_arb.sv

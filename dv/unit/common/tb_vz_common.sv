@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_vz_common.sv : unit tests of SECDED, FIFO and address generator
+// tb_vz_common.sv : unit tests of SECDED, FIFO, AGU and RAM wrapper
 // =============================================================================
 
 module tb_vz_common;
@@ -396,6 +396,63 @@ module tb_vz_common;
   endtask
 
   // ===========================================================================
+  // RAM wrapper: a read and a write of one address in one cycle
+  // ===========================================================================
+
+  // The scrubber relies on the old word coming back, so a client word
+  // written in the scrub read's cycle is seen as dirty, never lost.
+  localparam int unsigned RamDepth = 16;
+  localparam int unsigned RamW     = 39;
+
+  logic                        ram_wr_en;
+  logic [$clog2(RamDepth)-1:0] ram_wr_addr;
+  logic [RamW-1:0]             ram_wr_data;
+  logic                        ram_rd_en;
+  logic [$clog2(RamDepth)-1:0] ram_rd_addr;
+  logic [RamW-1:0]             ram_rd_data;
+
+  vz_ram_1r1w #(
+    .Depth(RamDepth),
+    .Width(RamW)
+  ) u_ram (
+    .clk_i    (clk),
+    .wr_en_i  (ram_wr_en),
+    .wr_addr_i(ram_wr_addr),
+    .wr_data_i(ram_wr_data),
+    .rd_en_i  (ram_rd_en),
+    .rd_addr_i(ram_rd_addr),
+    .rd_data_o(ram_rd_data)
+  );
+
+  task automatic ram_cycle(bit wr, int unsigned wa, logic [RamW-1:0] wd, bit rd, int unsigned ra);
+    @(negedge clk);
+    ram_wr_en   = wr;
+    ram_wr_addr = wa[$clog2(RamDepth)-1:0];
+    ram_wr_data = wd;
+    ram_rd_en   = rd;
+    ram_rd_addr = ra[$clog2(RamDepth)-1:0];
+    @(negedge clk);
+    ram_wr_en = 1'b0;
+    ram_rd_en = 1'b0;
+  endtask
+
+  task automatic test_ram();
+    logic [RamW-1:0] old_word;
+    logic [RamW-1:0] new_word;
+    for (int unsigned a = 0; a < RamDepth; a++) begin
+      old_word = RamW'(rand64());
+      new_word = RamW'(rand64());
+      ram_cycle(1'b1, a, old_word, 1'b0, 0);
+      ram_cycle(1'b1, a, new_word, 1'b1, a);
+      check(ram_rd_data == old_word, $sformatf("ram: read beside a write of address %0d gives %h, old %h",
+                                               a, ram_rd_data, old_word));
+      ram_cycle(1'b0, 0, '0, 1'b1, a);
+      check(ram_rd_data == new_word, $sformatf("ram: address %0d reads %h after the write of %h", a,
+                                               ram_rd_data, new_word));
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -408,6 +465,8 @@ module tb_vz_common;
     rst_n    = 1'b0;
     ecc_data = '0;
     ecc_rx   = '0;
+    ram_wr_en = 1'b0;
+    ram_rd_en = 1'b0;
     agu_idle();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -415,6 +474,7 @@ module tb_vz_common;
     test_secded();
     test_fifo();
     test_agu();
+    test_ram();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

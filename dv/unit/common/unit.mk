@@ -1,5 +1,5 @@
 # =============================================================================
-# unit.mk : SECDED, FIFO and address generator unit test
+# unit.mk : SECDED, FIFO, AGU and RAM wrapper unit test
 # =============================================================================
 
 COMMON_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) dv/unit/common/tb_vz_common.sv

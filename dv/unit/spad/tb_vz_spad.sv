@@ -8,6 +8,10 @@ module tb_vz_spad;
   localparam vz_cfg_t Cfg = VzSimCfg;
   localparam int unsigned NumRd = 3;
   localparam int unsigned NumWr = 3;
+  // random compute traffic may hold a group for long; the directed phases
+  // check the stated bounds
+  localparam int unsigned TbXferBound = 256;
+  localparam int Groups = int'(SpadGroups);
   localparam int Rows = int'(Cfg.SpadRows);
   localparam int Pages = Rows / int'(PageRows);
   localparam int RdBound = NumRd + 2;
@@ -32,6 +36,11 @@ module tb_vz_spad;
   spad_rd_rsp_t [NumRd-1:0] rd_rsp;
   spad_wr_req_t [NumWr-1:0] wr_req;
   logic         [NumWr-1:0] wr_gnt;
+  spad_rd_req_t             xr_req;
+  logic         [Groups-1:0] xr_gnt;
+  spad_rd_rsp_t             xr_rsp;
+  spad_wr_req_t             xw_req;
+  logic         [Groups-1:0] xw_gnt;
   logic                     clear_done;
   logic         [      7:0] ecc_corr;
   err_event_t               err_event;
@@ -42,19 +51,25 @@ module tb_vz_spad;
   end
 
   vz_spad #(
-    .Cfg         (Cfg),
-    .NumRdClients(NumRd),
-    .NumWrClients(NumWr)
+    .Cfg          (Cfg),
+    .NumRdCompute (NumRd),
+    .NumWrCompute (NumWr),
+    .XferWaitBound(TbXferBound)
   ) u_spad (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .regs_i      (regs),
-    .rd_req_i    (rd_req),
-    .rd_gnt_o    (rd_gnt),
-    .rd_rsp_o    (rd_rsp),
-    .wr_req_i    (wr_req),
-    .wr_gnt_o    (wr_gnt),
-    .clear_done_o(clear_done),
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .regs_i       (regs),
+    .rd_req_i     (rd_req),
+    .rd_gnt_o     (rd_gnt),
+    .rd_rsp_o     (rd_rsp),
+    .wr_req_i     (wr_req),
+    .wr_gnt_o     (wr_gnt),
+    .xfer_rd_req_i(xr_req),
+    .xfer_rd_gnt_o(xr_gnt),
+    .xfer_rd_rsp_o(xr_rsp),
+    .xfer_wr_req_i(xw_req),
+    .xfer_wr_gnt_o(xw_gnt),
+    .clear_done_o (clear_done),
     .ecc_corr_o  (ecc_corr),
     .err_event_o (err_event)
   );
@@ -392,12 +407,28 @@ module tb_vz_spad;
     TrafficFullRow,
     TrafficSweep,
     TrafficRate,
+    TrafficShaped,
+    TrafficHold,
     TrafficHalt
   } traffic_e;
 
   traffic_e traffic;
   bit       rd_on       [NumRd];
   bit       wr_on       [NumWr];
+  // transfer clients: one held beat per group, a new one with xfer_pct
+  bit       xr_on;
+  bit       xw_on;
+  int       xfer_pct;
+  // shaped compute traffic: the NTT's patterns on client 0, full sides on 1
+  bit       ntt_on;
+  bit       full_on;
+  int       ntt_rd_k;
+  int       ntt_wr_k;
+  // directed scrub race: client 2 reads until hold_until, a write at dir_cycle
+  int       hold_until;
+  int       dir_cycle;
+  bit       dir_xfer;
+  spad_wr_req_t dir_req;
   int       max_backoff;
   int       row_lo;
   int       row_span;
@@ -488,6 +519,156 @@ module tb_vz_spad;
     return rd_from_words(5, rels);
   endfunction
 
+  // the NTT's read of four 16-word groups and its write of 64 words, 2^16
+  function automatic spad_rd_req_t ntt_rd(input int k);
+    return rd_from_words(8, pattern(PatQuarter, 16, 0, k % pattern_count(PatQuarter, 16, 0), 0));
+  endfunction
+
+  function automatic spad_wr_req_t ntt_wr(input int k);
+    return wr_from_rd(rd_from_words(8, pattern(PatRow64, 16, 1,
+                                               k % pattern_count(PatRow64, 16, 0), 0)));
+  endfunction
+
+  // ===========================================================================
+  // Transfer beats
+  // ===========================================================================
+
+  typedef struct {
+    int t;
+    int group;
+    int row;
+  } xpend_t;
+
+  bit               xr_active [Groups];
+  int               xr_row    [Groups];
+  bit               xw_active [Groups];
+  int               xw_row    [Groups];
+  logic [WordW-1:0] xw_data   [Groups][BeatWords];
+  xpend_t           xr_pend   [$];
+  int               xr_wait   [Groups];
+  int               xw_wait   [Groups];
+  int               max_xr_wait;
+  int               max_xw_wait;
+  int               xr_beats;
+  int               xw_beats;
+
+  function automatic int xfer_row();
+    return row_lo + $urandom_range(0, row_span - 1);
+  endfunction
+
+  function automatic void drive_xfer();
+    xr_req = '0;
+    xw_req = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (!xr_active[g] && xr_on && $urandom_range(0, 99) < xfer_pct) begin
+        xr_active[g] = 1'b1;
+        xr_row[g]    = xfer_row();
+      end
+      if (!xw_active[g] && xw_on && $urandom_range(0, 99) < xfer_pct) begin
+        xw_active[g] = 1'b1;
+        xw_row[g]    = xfer_row();
+        for (int w = 0; w < BeatWords; w++) begin
+          xw_data[g][w] = $urandom();
+        end
+      end
+      for (int w = 0; w < BeatWords; w++) begin
+        if (xr_active[g]) begin
+          xr_req.valid                  = 1'b1;
+          xr_req.en[g*BeatWords+w]      = 1'b1;
+          xr_req.row[g*BeatWords+w]     = SpadRowW'(xr_row[g]);
+        end
+        if (xw_active[g]) begin
+          xw_req.valid                  = 1'b1;
+          xw_req.en[g*BeatWords+w]      = 1'b1;
+          xw_req.row[g*BeatWords+w]     = SpadRowW'(xw_row[g]);
+          xw_req.data[g*BeatWords+w]    = xw_data[g][w];
+        end
+      end
+    end
+  endfunction
+
+  // grants of the cycle; waits skip cycles in which the side is blocked
+  function automatic void take_xfer();
+    xpend_t p;
+    bit     rd_block;
+    bit     wr_block;
+    rd_block = !clear_done || !rst_n || u_spad.scrub_rd_force;
+    wr_block = !clear_done || !rst_n;
+    if (traffic == TrafficHold && dir_xfer && cyc == dir_cycle) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (xw_gnt[b/BeatWords] && dir_req.en[b]) begin
+          model_write(word_of(b, int'(dir_req.row[b])), cyc, dir_req.data[b]);
+        end
+      end
+      return;
+    end
+    for (int g = 0; g < Groups; g++) begin
+      check(!xr_gnt[g] || xr_active[g], "transfer read grant without a beat");
+      check(!xw_gnt[g] || xw_active[g], "transfer write grant without a beat");
+      for (int c = 0; c < NumRd; c++) begin
+        check(!(xr_gnt[g] && rd_gnt[c] && rd_req[c].en[g*BeatWords+:BeatWords] != '0),
+              $sformatf("transfer read and read client %0d granted on group %0d", c, g));
+      end
+      for (int c = 0; c < NumWr; c++) begin
+        check(!(xw_gnt[g] && wr_gnt[c] && wr_req[c].en[g*BeatWords+:BeatWords] != '0),
+              $sformatf("transfer write and write client %0d granted on group %0d", c, g));
+      end
+      check(!(xw_gnt[g] && u_spad.wr_gnt[NumWr] &&
+              u_spad.scrub_wr_en[g*BeatWords+:BeatWords] != '0),
+            "transfer write and scrub write-back granted on one group");
+
+      if (xr_active[g] && !xr_gnt[g] && !rd_block) begin
+        xr_wait[g]++;
+        if (xr_wait[g] > max_xr_wait) max_xr_wait = xr_wait[g];
+      end else if (xr_gnt[g] || !xr_active[g]) begin
+        xr_wait[g] = 0;
+      end
+      if (xw_active[g] && !xw_gnt[g] && !wr_block) begin
+        xw_wait[g]++;
+        if (xw_wait[g] > max_xw_wait) max_xw_wait = xw_wait[g];
+      end else if (xw_gnt[g] || !xw_active[g]) begin
+        xw_wait[g] = 0;
+      end
+
+      if (xr_gnt[g]) begin
+        p.t     = cyc;
+        p.group = g;
+        p.row   = xr_row[g];
+        xr_pend.push_back(p);
+        xr_active[g] = 1'b0;
+        xr_beats++;
+      end
+      if (xw_gnt[g]) begin
+        for (int w = 0; w < BeatWords; w++) begin
+          model_write(word_of(g * BeatWords + w, xw_row[g]), cyc, xw_data[g][w]);
+        end
+        xw_active[g] = 1'b0;
+        xw_beats++;
+      end
+    end
+  endfunction
+
+  function automatic void check_xfer_responses();
+    xpend_t              p;
+    logic [NumBanks-1:0] banks;
+    bit                  due;
+    due   = 1'b0;
+    banks = '0;
+    while (xr_pend.size() > 0 && xr_pend[0].t == cyc - Latency) begin
+      p = xr_pend.pop_front();
+      due = 1'b1;
+      for (int w = 0; w < BeatWords; w++) begin
+        banks[p.group*BeatWords+w] = 1'b1;
+        check_read(NumRd, p.t, p.group * BeatWords + w, p.row,
+                   xr_rsp.data[p.group*BeatWords+w], xr_rsp.poison[p.group*BeatWords+w]);
+      end
+    end
+    check(xr_rsp.valid == due, $sformatf("transfer read response %0b, %0b expected", xr_rsp.valid,
+                                         due));
+    check((xr_rsp.poison & ~banks) == '0, "transfer read poison on a bank it did not read");
+    check(xr_pend.size() == 0 || xr_pend[0].t > cyc - Latency, "transfer read response missing");
+  endfunction
+
   // ===========================================================================
   // Engine: drives clients and checks every cycle
   // ===========================================================================
@@ -510,6 +691,10 @@ module tb_vz_spad;
   int           max_wr_wait;
   int           first_gnt_cycle;
   int           zero_gnt_cycles;
+  int           yields;
+  int           full_wr_gnt;
+  int           scrub_go_cycle;
+  int           dir_gnt_cycle;
 
   // scrub error events expected by the directed scrub test
   int           ded_expect      [    $];
@@ -521,6 +706,8 @@ module tb_vz_spad;
       TrafficFullRow: return rd_on[c];
       TrafficSweep:   return (c == 0) && (sweep_row < Rows);
       TrafficRate:    return rd_on[c];
+      TrafficShaped:  return (c == 0 && ntt_on) || (c == 1 && full_on);
+      TrafficHold:    return (c == 2) && (cyc < hold_until);
       default:        return 1'b0;
     endcase
   endfunction
@@ -529,6 +716,17 @@ module tb_vz_spad;
     case (traffic)
       TrafficFullRow: return full_row_rd();
       TrafficRate:    return rate_rd(c);
+      TrafficShaped:  return (c == 0) ? ntt_rd(ntt_rd_k) : full_row_rd();
+      TrafficHold: begin
+        spad_rd_req_t r;
+        r       = '0;
+        r.valid = 1'b1;
+        r.en    = '1;
+        for (int b = 0; b < NumBanks; b++) begin
+          r.row[b] = SpadRowW'((u_spad.u_scrub.row_q + 100) % Rows);
+        end
+        return r;
+      end
       TrafficSweep: begin
         spad_rd_req_t r;
         r       = '0;
@@ -620,11 +818,22 @@ module tb_vz_spad;
         end else if ((traffic == TrafficRandom || traffic == TrafficFullRow) && wr_on[c]) begin
           wr_cur[c]    = wr_next();
           wr_active[c] = 1'b1;
+        end else if (traffic == TrafficShaped && ((c == 0 && ntt_on) || (c == 1 && full_on))) begin
+          wr_cur[c]    = (c == 0) ? ntt_wr(ntt_wr_k) : wr_from_rd(full_row_rd());
+          wr_active[c] = 1'b1;
+        end else if (traffic == TrafficHold && c == 0 && cyc == dir_cycle && !dir_xfer) begin
+          wr_cur[c]    = dir_req;
+          wr_active[c] = 1'b1;
         end
       end else if (traffic == TrafficRandom && $urandom_range(0, 15) == 0) begin
         wr_cur[c] = wr_next();
       end
       wr_req[c] = wr_active[c] ? wr_cur[c] : '0;
+    end
+
+    drive_xfer();
+    if (traffic == TrafficHold && dir_xfer && cyc == dir_cycle) begin
+      xw_req = dir_req;
     end
   endfunction
 
@@ -660,6 +869,8 @@ module tb_vz_spad;
       if (rd_req[c].valid && clear_done && rst_n) begin
         if (rd_gnt[c]) begin
           rd_wait[c] = 0;
+        end else if (u_spad.u_rd_side.yield[c]) begin
+          yields++;
         end else begin
           rd_wait[c]++;
           if (rd_wait[c] > max_rd_wait) begin
@@ -682,6 +893,9 @@ module tb_vz_spad;
         if (traffic == TrafficSweep && c == 0) begin
           sweep_row++;
         end
+        if (traffic == TrafficShaped && c == 0) begin
+          ntt_rd_k++;
+        end
       end
     end
     if (any_rd && rd_gnt == '0 && clear_done) begin
@@ -693,6 +907,8 @@ module tb_vz_spad;
       if (wr_req[c].valid && clear_done && rst_n) begin
         if (wr_gnt[c]) begin
           wr_wait[c] = 0;
+        end else if (u_spad.u_wr_side.yield[c]) begin
+          yields++;
         end else begin
           wr_wait[c]++;
           if (wr_wait[c] > max_wr_wait) begin
@@ -712,13 +928,31 @@ module tb_vz_spad;
         end
         wr_active[c]  = 1'b0;
         wr_backoff[c] = $urandom_range(0, max_backoff);
+        if (traffic == TrafficShaped && c == 0) begin
+          ntt_wr_k++;
+        end
+        if (c == 0 && traffic == TrafficHold) begin
+          dir_gnt_cycle = cyc;
+        end
+        if (c == 1) begin
+          full_wr_gnt++;
+        end
       end
     end
+
+    if (u_spad.scrub_rd_go) begin
+      scrub_go_cycle = cyc;
+    end
+    if (xw_gnt != '0 && traffic == TrafficHold && dir_xfer) begin
+      dir_gnt_cycle = cyc;
+    end
+    take_xfer();
   endfunction
 
   always @(negedge clk) begin
     if (rst_n) begin
       check_responses();
+      check_xfer_responses();
       check_event();
       ecc_sum += int'(ecc_corr);
     end
@@ -730,6 +964,8 @@ module tb_vz_spad;
         pend[c].delete();
         check(!rd_rsp[c].valid, "read response during reset");
       end
+      xr_pend.delete();
+      check(!xr_rsp.valid, "transfer read response during reset");
       check(!clear_done && err_event == '0 && ecc_corr == '0, "outputs not reset");
     end
     take_grants();
@@ -748,13 +984,18 @@ module tb_vz_spad;
     for (int c = 0; c < NumWr; c++) begin
       idle &= !wr_active[c];
     end
-    return idle;
+    for (int g = 0; g < Groups; g++) begin
+      idle &= !xr_active[g] && !xw_active[g];
+    end
+    return idle && xr_pend.size() == 0;
   endfunction
 
   // stop new requests, let held ones finish and drain the read pipeline
   task automatic quiesce();
     int n;
     traffic = TrafficHalt;
+    xr_on   = 1'b0;
+    xw_on   = 1'b0;
     n       = 0;
     while (!idle_pipeline() && n < 1000) begin
       step();
@@ -865,6 +1106,19 @@ module tb_vz_spad;
     flips.delete();
   endtask
 
+  // stored words are judged by the decoder, independent of the write path
+  logic [CodeW-1:0] tb_code;
+  logic [WordW-1:0] tb_data;
+  logic             tb_single;
+  logic             tb_double;
+
+  vz_secded_dec u_tb_dec (
+    .code_i  (tb_code),
+    .data_o  (tb_data),
+    .single_o(tb_single),
+    .double_o(tb_double)
+  );
+
   task automatic peek_word(input int bank, input int row, output logic [CodeW-1:0] code);
     acc_row[bank] = row;
     acc_op[bank]  = AccPeek;
@@ -886,7 +1140,7 @@ module tb_vz_spad;
   // random traffic with flips injected between bursts, counts checked exactly
   task automatic phase_random(input string name, input int bursts, input int burst_cycles,
                               input int backoff, input int lo, input int span, input int structured,
-                              input int flips_per_burst);
+                              input int flips_per_burst, input bit xfer);
     $display("%s: %0d bursts of %0d cycles, rows %0d..%0d", name, bursts, burst_cycles, lo,
              lo + span - 1);
     max_backoff = backoff;
@@ -899,7 +1153,10 @@ module tb_vz_spad;
       ecc_min = 0;
       ecc_max = 0;
       set_clients(1'b1, 1'b1);
-      traffic = TrafficRandom;
+      xr_on    = xfer;
+      xw_on    = xfer;
+      xfer_pct = 40;
+      traffic  = TrafficRandom;
       step(burst_cycles);
       quiesce();
       check(ecc_sum >= ecc_min && ecc_sum <= ecc_max, $sformatf(
@@ -1215,6 +1472,155 @@ module tb_vz_spad;
     check_memory(1'b1);
   endtask
 
+  // Transfer beats beside the NTT's patterns, beside full-side requests and
+  // beside both. Compute clients are granted first: the NTT never loses a
+  // cycle to a transfer, and a full-side request yields one cycle in eight.
+  task automatic phase_shaped(input string name, input bit ntt, input bit full,
+                              input int cycles, input int rd_bound, input int wr_bound);
+    int  start;
+    int  ntt_rd;
+    int  ntt_wr;
+    int  full_rd;
+    int  full_wr;
+    real xr_rate;
+    real xw_rate;
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    max_backoff = 0;
+    row_lo      = 0;
+    row_span    = Rows;
+    ntt_on      = ntt;
+    full_on     = full;
+    ntt_rd_k    = 0;
+    ntt_wr_k    = 0;
+    rate_gnt    = '{default: 0};
+    max_xr_wait = 0;
+    max_xw_wait = 0;
+    xr_beats    = 0;
+    xw_beats    = 0;
+    yields      = 0;
+    xr_on       = 1'b1;
+    xw_on       = 1'b1;
+    xfer_pct    = 100;
+    traffic     = TrafficShaped;
+    step(20);
+    start    = cyc;
+    ntt_rd   = ntt_rd_k;
+    ntt_wr   = ntt_wr_k;
+    full_rd  = rate_gnt[1];
+    full_wr  = full_wr_gnt;
+    xr_beats = 0;
+    xw_beats = 0;
+    step(cycles);
+    ntt_rd  = ntt_rd_k - ntt_rd;
+    ntt_wr  = ntt_wr_k - ntt_wr;
+    full_rd = rate_gnt[1] - full_rd;
+    full_wr = full_wr_gnt - full_wr;
+    xr_rate = real'(xr_beats) / real'(cyc - start);
+    xw_rate = real'(xw_beats) / real'(cyc - start);
+    $display("%s: %0d cycles, NTT granted %0d reads and %0d writes, full side %0d and %0d",
+             name, cyc - start, ntt_rd, ntt_wr, full_rd, full_wr);
+    $display("%s: transfer beats per cycle %0.2f read, %0.2f write; longest wait %0d read, %0d write",
+             name, xr_rate, xw_rate, max_xr_wait, max_xw_wait);
+    check(max_xr_wait <= rd_bound && max_xw_wait <= wr_bound, $sformatf(
+          "%s: transfer waits %0d and %0d, bounds %0d and %0d", name, max_xr_wait, max_xw_wait,
+          rd_bound, wr_bound));
+    if (ntt && !full) begin
+      check(ntt_rd == cyc - start && ntt_wr == cyc - start,
+            {name, ": NTT granted in every cycle"});
+      check(xr_rate > 3.95 && xw_rate > 3.95, {name, ": transfers take the other 64 banks"});
+    end
+    if (full && !ntt) begin
+      check(max_xr_wait == int'(SpadYieldAfter) && max_xw_wait == int'(SpadYieldAfter),
+            {name, ": full sides yield after seven cycles"});
+      check(full_rd * 8 >= (cyc - start) * 7 - 8 && full_rd * 8 <= (cyc - start) * 7 + 8 &&
+            full_wr * 8 >= (cyc - start) * 7 - 8 && full_wr * 8 <= (cyc - start) * 7 + 8,
+            {name, ": full sides keep seven cycles in eight"});
+      check(xr_rate > 0.99 && xw_rate > 0.99, {name, ": transfers take all groups when yielded"});
+    end
+    ntt_on  = 1'b0;
+    full_on = 1'b0;
+    quiesce();
+  endtask
+
+  // DR-17: a client write to the row the scrubber reads, granted from one
+  // cycle before to three cycles after the scrub read's grant, in a bank
+  // holding a single error. The write-back must leave the client's word.
+  task automatic phase_scrub_hazard();
+    int               r;
+    int               t;
+    int               bank;
+    int               other;
+    logic [WordW-1:0] value;
+    logic [CodeW-1:0] orig;
+    logic [CodeW-1:0] code;
+    int               rounds;
+    $display("scrub: client writes racing the scrub read of their row");
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    regs.scrub_en = 1'b0;
+    rounds        = 0;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int d = -1; d <= 3; d++) begin
+        max_backoff = 0;
+        hold_until  = cyc + 100000;
+        dir_cycle   = -1;
+        traffic     = TrafficHold;
+        step(4);
+        regs.scrub_interval = '0;
+        regs.scrub_en       = 1'b1;
+        step(4);
+        r     = (int'(u_spad.u_scrub.row_q) + 1) % Rows;
+        bank  = $urandom_range(0, NumBanks - 1);
+        other = (bank + 40) % NumBanks;
+        peek_word(other, r, orig);
+        xor_word(bank, r, bit_mask($urandom_range(0, CodeW - 1)));
+        xor_word(other, r, bit_mask($urandom_range(0, CodeW - 1)));
+        model_mark(word_of(bank, r), FlipSingle);
+        model_mark(word_of(other, r), FlipSingle);
+        value    = $urandom();
+        dir_req  = '0;
+        dir_xfer = (kind == 1);
+        dir_req.valid = 1'b1;
+        for (int b = 0; b < NumBanks; b++) begin
+          if (b == bank || (dir_xfer && b / BeatWords == bank / BeatWords && b != other)) begin
+            dir_req.en[b]   = 1'b1;
+            dir_req.row[b]  = SpadRowW'(r);
+            dir_req.data[b] = (b == bank) ? value : $urandom();
+          end
+        end
+        t              = cyc + 3;
+        hold_until     = t;
+        dir_cycle      = t + d;
+        scrub_go_cycle = -1;
+        dir_gnt_cycle  = -1;
+        step(24);
+        regs.scrub_en = 1'b0;
+        traffic       = TrafficHalt;
+        step(8);
+        check(scrub_go_cycle >= t && dir_gnt_cycle == t + d, $sformatf(
+              "scrub race: read granted in %0d, write in %0d, planned %0d and %0d",
+              scrub_go_cycle, dir_gnt_cycle, t, t + d));
+        peek_word(bank, r, code);
+        tb_code = code;
+        #1;
+        check(tb_data == value && !tb_single && !tb_double, $sformatf(
+              "scrub race (%s write %0d cycles after the read): bank %0d row %0d holds %h (single %0b double %0b), client wrote %h",
+              dir_xfer ? "transfer" : "compute", d, bank, r, tb_data, tb_single, tb_double, value));
+        peek_word(other, r, code);
+        check(code == orig, $sformatf("scrub race: untouched bank %0d row %0d not repaired", other, r));
+        if (code != orig) begin
+          xor_word(other, r, code ^ orig);
+        end
+        hist[word_of(other, r)][0].flip = FlipNone;
+        rounds++;
+      end
+    end
+    dir_xfer = 1'b0;
+    dir_cycle = -1;
+    $display("scrub: %0d races of a client write with the scrub read of its row", rounds);
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1234,6 +1640,17 @@ module tb_vz_spad;
     wr_req          = '0;
     traffic         = TrafficHalt;
     bias_scrub      = 1'b0;
+    xr_on           = 1'b0;
+    xw_on           = 1'b0;
+    xfer_pct        = 0;
+    ntt_on          = 1'b0;
+    full_on         = 1'b0;
+    hold_until      = 0;
+    dir_cycle       = -1;
+    dir_xfer        = 1'b0;
+    dir_req         = '0;
+    full_wr_gnt     = 0;
+    yields          = 0;
     max_backoff     = 0;
     row_lo          = 0;
     row_span        = Rows;
@@ -1249,6 +1666,14 @@ module tb_vz_spad;
       wr_backoff[c] = 0;
       wr_wait[c]    = 0;
     end
+    for (int g = 0; g < Groups; g++) begin
+      xr_active[g] = 1'b0;
+      xw_active[g] = 1'b0;
+      xr_wait[g]   = 0;
+      xw_wait[g]   = 0;
+    end
+    xr_req = '0;
+    xw_req = '0;
     set_clients(1'b0, 1'b0);
 
     // reset from random state, again during the clear sweep
@@ -1277,15 +1702,20 @@ module tb_vz_spad;
     check_memory(1'b1);
 
     phase_skew();
-    phase_random("random", 6, 1500, 3, 0, Rows, 30, 40);
-    phase_random("hazard", 6, 1000, 0, 100, 4, 0, 16);
+    phase_random("random", 6, 1500, 3, 0, Rows, 30, 40, 1'b1);
+    phase_random("hazard", 6, 1000, 0, 100, 4, 0, 16, 1'b0);
+    phase_random("transfer hazard", 6, 1000, 3, 100, 4, 0, 16, 1'b1);
     phase_rate();
+    phase_shaped("beside NTT", 1'b1, 1'b0, 4096, 1, 2);
+    phase_shaped("beside full sides", 1'b0, 1'b1, 4096, 7, 7);
+    phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, 16, 16);
     phase_starve();
     phase_scrub_idle();
     phase_scrub_forced();
     phase_scrub_race();
+    phase_scrub_hazard();
     phase_reset();
-    phase_random("after reset", 2, 1000, 1, 0, 32, 0, 16);
+    phase_random("after reset", 2, 1000, 1, 0, 32, 0, 16, 1'b0);
 
     $display("cycles %0d, longest wait %0d read, %0d write", cyc, max_rd_wait, max_wr_wait);
     $display("%0d passed, %0d failed", n_pass, n_fail);
