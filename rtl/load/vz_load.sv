@@ -34,9 +34,9 @@ module vz_load
   output logic                        desc_req_ready_o,
   output desc_beat_t                  desc_beat_o,
 
-  // scratchpad write client
+  // scratchpad write client, one grant per group
   output spad_wr_req_t                spad_wr_req_o,
-  input  logic                        spad_wr_gnt_i,
+  input  logic [NumGroups-1:0]        spad_wr_gnt_i,
 
   // AXI read channels
   output axi_ax_t [AxiPorts-1:0]      ar_o,
@@ -270,9 +270,10 @@ module vz_load
   load_sum_in_t  [AxiPorts-1:0]              sum_in;
   load_trl_t     [AxiPorts-1:0]              trl;
   load_err_t     [AxiPorts-1:0]              port_err;
-  logic          [AxiPorts-1:0][1:0]         head_valid_p;
-  load_beat_t    [AxiPorts-1:0][1:0]         head_beat;
-  logic          [AxiPorts-1:0][1:0]         pop;
+  logic          [AxiPorts-1:0][SkidDepth-1:0]                skid_valid;
+  load_beat_t    [AxiPorts-1:0][SkidDepth-1:0]                skid_beat;
+  logic          [AxiPorts-1:0][SkidDepth-1:0][SkidDepth-1:0] skid_older;
+  logic          [AxiPorts-1:0][SkidDepth-1:0]                skid_take;
   load_range_t   [AxiPorts-1:0]              range_res;
   load_contrib_t [AxiPorts-1:0]              contrib;
   logic          [AxiPorts-1:0][EntryW-1:0]  q_entry;
@@ -319,9 +320,10 @@ module vz_load
       .sum_o          (sum_in[p]),
       .trl_o          (trl[p]),
       .err_o          (port_err[p]),
-      .head_valid_o   (head_valid_p[p]),
-      .head_o         (head_beat[p]),
-      .pop_i          (pop[p])
+      .skid_valid_o   (skid_valid[p]),
+      .skid_beat_o    (skid_beat[p]),
+      .skid_older_o   (skid_older[p]),
+      .skid_take_i    (skid_take[p])
     );
 
     assign q_entry[p] = sum_in[p].entry;
@@ -500,9 +502,10 @@ module vz_load
   vz_load_spadwr u_spadwr (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .head_valid_i  (head_valid_p),
-    .head_i        (head_beat),
-    .pop_o         (pop),
+    .skid_valid_i  (skid_valid),
+    .skid_beat_i   (skid_beat),
+    .skid_older_i  (skid_older),
+    .skid_take_o   (skid_take),
     .spad_wr_req_o (spad_wr_req_o),
     .spad_wr_gnt_i (spad_wr_gnt_i),
     .wr_valid_o    (wr_valid),

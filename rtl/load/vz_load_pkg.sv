@@ -53,10 +53,10 @@ package vz_load_pkg;
   localparam int unsigned NumGroups  = NumBanks / BeatWords;
   localparam int unsigned GroupW     = 3;
 
-  // skid buffer per port, split over two FIFOs
+  // skid buffer per port, and beats queued per scratchpad group
   localparam int unsigned SkidDepth  = 8;
-  localparam int unsigned SkidHalf   = SkidDepth / 2;
-  localparam int unsigned SkidCntW   = $clog2(SkidHalf + 1);
+  localparam int unsigned SkidCntW   = $clog2(SkidDepth + 1);
+  localparam int unsigned GroupDepth = 2;
 
   localparam logic [2:0]  AxiSize64  = 3'd6;
   localparam logic [1:0]  AxiIncr    = 2'b01;

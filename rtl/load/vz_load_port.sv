@@ -39,10 +39,11 @@ module vz_load_port
   output load_trl_t              trl_o,
   output load_err_t              err_o,
 
-  // skid buffer heads
-  output logic       [1:0]       head_valid_o,
-  output load_beat_t [1:0]       head_o,
-  input  logic       [1:0]       pop_i
+  // skid buffer, any two entries leave per cycle
+  output logic       [SkidDepth-1:0]                skid_valid_o,
+  output load_beat_t [SkidDepth-1:0]                skid_beat_o,
+  output logic       [SkidDepth-1:0][SkidDepth-1:0] skid_older_o,
+  input  logic       [SkidDepth-1:0]                skid_take_i
 );
 
   typedef struct packed {
@@ -184,14 +185,12 @@ module vz_load_port
   // R acceptance
   // ===========================================================================
 
-  logic [SkidCntW-1:0] skid_cnt [2];
-  logic [SkidCntW:0]   skid_total;
+  logic [SkidCntW-1:0] skid_total;
   logic                s1_valid_q;
   axi_r_t              s1_r_q;
   logic [BeatIdxW-1:0] s1_beat_q;
 
   // the beat in the acceptance register counts as held by the skid buffer
-  assign skid_total = {1'b0, skid_cnt[0]} + {1'b0, skid_cnt[1]};
   assign r_ready_o  = run_i && ((32'(skid_total) + 32'(s1_valid_q)) < SkidDepth);
   assign r_accept   = r_valid_i && r_ready_o;
 
@@ -312,57 +311,59 @@ module vz_load_port
   // Skid buffer
   // ===========================================================================
 
-  // Two FIFOs take alternate beats, so the two oldest beats sit at their
-  // outputs and both can leave in one cycle.
-  logic             push_sel_q;
-  logic             pop_sel_q;
-  logic [1:0]       fifo_in_ready;
-  logic [1:0]       fifo_out_valid;
-  logic [1:0]       fifo_pop;
-  load_beat_t [1:0] fifo_out;
-
-  for (genvar f = 0; f < 2; f++) begin : gen_skid
-    vz_fifo #(
-      .Depth  (SkidHalf),
-      .data_t (load_beat_t)
-    ) u_skid_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (1'b0),
-      .in_valid_i  (push && (push_sel_q == 1'(f))),
-      .in_ready_o  (fifo_in_ready[f]),
-      .in_data_i   (beat),
-      .out_valid_o (fifo_out_valid[f]),
-      .out_ready_i (fifo_pop[f]),
-      .out_data_o  (fifo_out[f]),
-      .count_o     (skid_cnt[f])
-    );
-  end
-
-  assign head_o[0]       = fifo_out[pop_sel_q];
-  assign head_o[1]       = fifo_out[!pop_sel_q];
-  assign head_valid_o[0] = fifo_out_valid[pop_sel_q];
-  assign head_valid_o[1] = fifo_out_valid[!pop_sel_q] && fifo_out_valid[pop_sel_q];
+  // Eight entries with an age matrix: older_q[i][j] is set while entry i
+  // arrived before entry j. A beat enters the lowest free entry, and the
+  // write client may take any two entries in one cycle.
+  logic       [SkidDepth-1:0]                skid_valid_q;
+  load_beat_t [SkidDepth-1:0]                skid_beat_q;
+  logic       [SkidDepth-1:0][SkidDepth-1:0] older_q;
+  logic       [SkidDepth-1:0]                skid_put;
 
   always_comb begin
-    fifo_pop             = '0;
-    fifo_pop[pop_sel_q]  = (pop_i != 2'd0);
-    fifo_pop[!pop_sel_q] = (pop_i == 2'd2);
+    skid_put = '0;
+    for (int e = SkidDepth - 1; e >= 0; e--) begin
+      if (!skid_valid_q[e]) begin
+        skid_put    = '0;
+        skid_put[e] = push;
+      end
+    end
+  end
+
+  always_comb begin
+    skid_total = '0;
+    for (int e = 0; e < SkidDepth; e++) begin
+      skid_total = skid_total + SkidCntW'(skid_valid_q[e]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      push_sel_q <= 1'b0;
-      pop_sel_q  <= 1'b0;
+      skid_valid_q <= '0;
+      older_q      <= '0;
     end else begin
-      if (push) begin
-        push_sel_q <= !push_sel_q;
-      end
-      if (pop_i == 2'd1) begin
-        pop_sel_q <= !pop_sel_q;
+      skid_valid_q <= (skid_valid_q & ~skid_take_i) | skid_put;
+      for (int e = 0; e < SkidDepth; e++) begin
+        if (skid_put[e]) begin
+          for (int o = 0; o < SkidDepth; o++) begin
+            older_q[o][e] <= (o != e);
+            older_q[e][o] <= 1'b0;
+          end
+        end
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < SkidDepth; e++) begin
+      if (skid_put[e]) begin
+        skid_beat_q[e] <= beat;
+      end
+    end
+  end
+
+  assign skid_valid_o = skid_valid_q;
+  assign skid_beat_o  = skid_beat_q;
+  assign skid_older_o = older_q;
 
   // ===========================================================================
   // Assertions
@@ -374,7 +375,7 @@ module vz_load_port
   /* verilator lint_off SYNCASYNCNET */
 
   a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({burst_valid_i, ar_ready_i, r_valid_i, pop_i}));
+    !$isunknown({burst_valid_i, ar_ready_i, r_valid_i, skid_take_i}));
 
   a_ar_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_o));
@@ -396,14 +397,17 @@ module vz_load_port
                                                              : (s1_beat_q == '1))));
 
   a_skid_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> fifo_in_ready[push_sel_q]);
+    push |-> (skid_put != '0));
 
-  a_skid_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(skid_total) <= SkidDepth);
+  a_take_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((skid_take_i & ~skid_valid_q) == '0) && ($countones(skid_take_i) <= 2));
 
-  a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((pop_i == 2'd0) || head_valid_o[0]) && ((pop_i != 2'd2) || head_valid_o[1]) &&
-    (pop_i != 2'd3));
+  for (genvar e = 0; e < SkidDepth; e++) begin : gen_age_check
+    for (genvar o = e + 1; o < SkidDepth; o++) begin : gen_pair
+      a_age_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        skid_valid_q[e] && skid_valid_q[o] |-> older_q[e][o] != older_q[o][e]);
+    end
+  end
 
   a_rready_only_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
     run_i && !r_ready_o |-> (32'(skid_total) + 32'(s1_valid_q)) >= SkidDepth);

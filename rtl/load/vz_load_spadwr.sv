@@ -6,144 +6,218 @@ module vz_load_spadwr
   import vz_pkg::*;
   import vz_load_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+  input  logic                                                     clk_i,
+  input  logic                                                     rst_ni,
 
-  // skid buffer heads
-  input  logic       [AxiPorts-1:0][1:0]        head_valid_i,
-  input  load_beat_t [AxiPorts-1:0][1:0]        head_i,
-  output logic       [AxiPorts-1:0][1:0]        pop_o,
+  // skid buffers of the ports
+  input  logic       [AxiPorts-1:0][SkidDepth-1:0]                 skid_valid_i,
+  input  load_beat_t [AxiPorts-1:0][SkidDepth-1:0]                 skid_beat_i,
+  input  logic       [AxiPorts-1:0][SkidDepth-1:0][SkidDepth-1:0]  skid_older_i,
+  output logic       [AxiPorts-1:0][SkidDepth-1:0]                 skid_take_o,
 
-  // scratchpad write client
-  output spad_wr_req_t                          spad_wr_req_o,
-  input  logic                                  spad_wr_gnt_i,
-  output logic       [NumGroups-1:0]            wr_valid_o,
-  output logic       [NumGroups-1:0][EntryW-1:0] wr_entry_o,
+  // scratchpad write client, one grant per group
+  output spad_wr_req_t                                             spad_wr_req_o,
+  input  logic       [NumGroups-1:0]                               spad_wr_gnt_i,
+  output logic       [NumGroups-1:0]                               wr_valid_o,
+  output logic       [NumGroups-1:0][EntryW-1:0]                   wr_entry_o,
 
   // descriptor beats
-  output desc_beat_t                            desc_beat_o
+  output desc_beat_t                                               desc_beat_o
 );
 
   // verilog_format: off
-  localparam int unsigned PortW  = $clog2(AxiPorts);
-  localparam int unsigned NumCand = 2 * AxiPorts;
+  localparam int unsigned PortW     = $clog2(AxiPorts);
+  localparam int unsigned NumClass  = NumGroups + 1;
+  localparam int unsigned DescClass = NumGroups;
+  localparam int unsigned PortTakes = 2;
   localparam int unsigned BeatShift = $clog2(BeatWords);
   // verilog_format: on
 
-  // One beat fills the 16 banks of one group, so a request holds at most one
-  // beat per group and never conflicts with itself. The request sits in
-  // registers and is refilled when granted or empty; a beat of the request
-  // never depends on the grant of the same cycle.
-  logic [NumGroups-1:0]                          slot_valid_q;
-  logic [NumGroups-1:0][SpadRowW-1:0]            slot_row_q;
-  logic [NumGroups-1:0][EntryW-1:0]              slot_entry_q;
-  logic [NumGroups-1:0][BeatWords-1:0][WordW-1:0] slot_data_q;
-  logic [PortW-1:0]                              rr_q;
-  logic                                          load;
+  typedef struct packed {
+    logic [SpadRowW-1:0] row;
+    logic [EntryW-1:0]   entry;
+    logic [AxiDataW-1:0] data;
+  } group_beat_t;
 
-  assign load = !(|slot_valid_q) || spad_wr_gnt_i;
+  // groups of 16 banks, then the descriptor port
+  function automatic logic [NumClass-1:0] class_of(input logic desc, input logic [GroupW-1:0] group);
+    logic [NumClass-1:0] cls;
+    cls = '0;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      cls[g] = !desc && (group == GroupW'(g));
+    end
+    cls[DescClass] = desc;
+    return cls;
+  endfunction
+
+  // ===========================================================================
+  // Group queues
+  // ===========================================================================
+
+  // Each group holds up to two beats and presents its oldest one. A group
+  // with room takes one beat per cycle, so the choice below depends only on
+  // registered state and never on the grant of the same cycle.
+  logic        [NumGroups-1:0][GroupDepth-1:0] q_valid_q;
+  group_beat_t [NumGroups-1:0][GroupDepth-1:0] q_beat_q;
+  logic        [NumGroups-1:0]                 want;
+  logic        [NumGroups-1:0]                 head_valid;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      want[g]       = !q_valid_q[g][GroupDepth-1];
+      head_valid[g] = q_valid_q[g][0];
+    end
+  end
 
   // ===========================================================================
   // Beat choice
   // ===========================================================================
 
-  logic       [AxiPorts-1:0][1:0] take;
-  logic       [NumCand-1:0]       cand_take;
-  load_beat_t [NumCand-1:0]       cand;
-  logic       [NumGroups-1:0]     used;
-  logic                           desc_taken;
+  // The ports are visited in rotating order. Each takes its oldest beat for a
+  // class still open, then its oldest beat for another open class, so every
+  // group and the descriptor port get at most one beat per cycle.
+  logic [PortW-1:0]                                      rr_q;
+  logic [AxiPorts-1:0][PortTakes-1:0][SkidDepth-1:0]     sel;
+  logic [AxiPorts-1:0][PortTakes-1:0]                    pick_valid;
+  load_beat_t [AxiPorts-1:0][PortTakes-1:0]              pick;
+  logic [AxiPorts-1:0][PortTakes-1:0][NumClass-1:0]      pick_class;
 
   always_comb begin
-    logic [PortW-1:0] p;
-    logic             ok;
-    used       = '0;
-    desc_taken = 1'b0;
-    take       = '0;
+    logic [PortW-1:0]     p;
+    logic [NumClass-1:0]  open;
+    logic [SkidDepth-1:0] elig;
+    logic [SkidDepth-1:0] oldest;
+    logic [SkidDepth-1:0] taken;
+    open = {1'b1, want};
+    sel  = '0;
     for (int unsigned i = 0; i < AxiPorts; i++) begin
-      p = rr_q + PortW'(i);
-      for (int unsigned h = 0; h < 2; h++) begin
-        ok = head_valid_i[p][h] && ((h == 0) || take[p][0]);
-        if (head_i[p][h].desc) begin
-          ok = ok && !desc_taken;
-        end else begin
-          ok = ok && !used[head_i[p][h].group];
+      p     = rr_q + PortW'(i);
+      taken = '0;
+      for (int unsigned k = 0; k < PortTakes; k++) begin
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          elig[e] = skid_valid_i[p][e] && !taken[e] && ((class_of(skid_beat_i[p][e].desc, skid_beat_i[p][e].group) & open) != '0);
         end
-        if (ok) begin
-          take[p][h] = 1'b1;
-          if (head_i[p][h].desc) begin
-            desc_taken = 1'b1;
-          end else begin
-            used[head_i[p][h].group] = 1'b1;
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          oldest[e] = elig[e];
+          for (int unsigned o = 0; o < SkidDepth; o++) begin
+            if (elig[o] && skid_older_i[p][o][e]) begin
+              oldest[e] = 1'b0;
+            end
+          end
+        end
+        sel[p][k] = oldest;
+        taken |= oldest;
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          if (oldest[e]) begin
+            open &= ~class_of(skid_beat_i[p][e].desc, skid_beat_i[p][e].group);
           end
         end
       end
     end
   end
 
-  for (genvar p = 0; p < AxiPorts; p++) begin : gen_pop
-    for (genvar h = 0; h < 2; h++) begin : gen_cand
-      assign cand[2*p+h]      = head_i[p][h];
-      assign cand_take[2*p+h] = take[p][h];
+  // the two beats of every port, one-hot selects
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      for (int unsigned k = 0; k < PortTakes; k++) begin
+        pick_valid[p][k] = (sel[p][k] != '0);
+        pick[p][k]       = '0;
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          pick[p][k] = pick[p][k] | ({$bits(load_beat_t){sel[p][k][e]}} & skid_beat_i[p][e]);
+        end
+        pick_class[p][k] = pick_valid[p][k] ? class_of(pick[p][k].desc, pick[p][k].group) : '0;
+      end
+      skid_take_o[p] = sel[p][0] | sel[p][1];
     end
-    assign pop_o[p] = load ? (2'(take[p][0]) + 2'(take[p][1])) : 2'd0;
   end
 
   // ===========================================================================
-  // Request slots
+  // Group queue update
   // ===========================================================================
 
-  logic [NumGroups-1:0]                           slot_valid_d;
-  logic [NumGroups-1:0][SpadRowW-1:0]             slot_row_d;
-  logic [NumGroups-1:0][EntryW-1:0]               slot_entry_d;
-  logic [NumGroups-1:0][BeatWords-1:0][WordW-1:0] slot_data_d;
+  logic        [NumGroups-1:0]                 push;
+  group_beat_t [NumGroups-1:0]                 push_beat;
+  logic        [NumGroups-1:0][GroupDepth-1:0] q_valid_d;
+  group_beat_t [NumGroups-1:0][GroupDepth-1:0] q_beat_d;
+  logic        [NumGroups-1:0]                 pop;
 
   always_comb begin
-    logic hit;
-    slot_valid_d = '0;
-    slot_row_d   = '0;
-    slot_entry_d = '0;
-    slot_data_d  = '0;
     for (int unsigned g = 0; g < NumGroups; g++) begin
-      for (int unsigned c = 0; c < NumCand; c++) begin
-        hit = cand_take[c] && !cand[c].desc && (cand[c].group == GroupW'(g));
-        slot_valid_d[g] = slot_valid_d[g] | hit;
-        slot_row_d[g]   = slot_row_d[g] | ({SpadRowW{hit}} & cand[c].row);
-        slot_entry_d[g] = slot_entry_d[g] | ({EntryW{hit}} & cand[c].entry);
-        slot_data_d[g]  = slot_data_d[g] | ({AxiDataW{hit}} & cand[c].data);
+      push[g]      = 1'b0;
+      push_beat[g] = '0;
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        for (int unsigned k = 0; k < PortTakes; k++) begin
+          if (pick_class[p][k][g]) begin
+            push[g]            = 1'b1;
+            push_beat[g].row   = push_beat[g].row | pick[p][k].row;
+            push_beat[g].entry = push_beat[g].entry | pick[p][k].entry;
+            push_beat[g].data  = push_beat[g].data | pick[p][k].data;
+          end
+        end
+      end
+    end
+  end
+
+  assign pop = spad_wr_gnt_i & head_valid;
+
+  // a granted head leaves, the queue closes up, a new beat takes the first hole
+  always_comb begin
+    logic placed;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      q_valid_d[g] = q_valid_q[g];
+      q_beat_d[g]  = q_beat_q[g];
+      if (pop[g]) begin
+        for (int unsigned s = 0; s < GroupDepth - 1; s++) begin
+          q_valid_d[g][s] = q_valid_q[g][s+1];
+          q_beat_d[g][s]  = q_beat_q[g][s+1];
+        end
+        q_valid_d[g][GroupDepth-1] = 1'b0;
+      end
+      placed = 1'b0;
+      for (int unsigned s = 0; s < GroupDepth; s++) begin
+        if (push[g] && !placed && !q_valid_d[g][s]) begin
+          q_valid_d[g][s] = 1'b1;
+          q_beat_d[g][s]  = push_beat[g];
+          placed          = 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q <= '0;
-      rr_q         <= '0;
-    end else if (load) begin
-      slot_valid_q <= slot_valid_d;
-      rr_q         <= rr_q + 1'b1;
+      q_valid_q <= '0;
+      rr_q      <= '0;
+    end else begin
+      q_valid_q <= q_valid_d;
+      rr_q      <= rr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
-      slot_row_q   <= slot_row_d;
-      slot_entry_q <= slot_entry_d;
-      slot_data_q  <= slot_data_d;
+    q_beat_q <= q_beat_d;
+  end
+
+  // ===========================================================================
+  // Scratchpad request
+  // ===========================================================================
+
+  always_comb begin
+    spad_wr_req_o       = '0;
+    spad_wr_req_o.valid = |head_valid;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      spad_wr_req_o.en[b]   = head_valid[b>>BeatShift];
+      spad_wr_req_o.row[b]  = q_beat_q[b>>BeatShift][0].row;
+      spad_wr_req_o.data[b] = q_beat_q[b>>BeatShift][0].data[WordW*(b&(BeatWords-1))+:WordW];
     end
   end
 
   always_comb begin
-    spad_wr_req_o       = '0;
-    spad_wr_req_o.valid = |slot_valid_q;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      spad_wr_req_o.en[b]   = slot_valid_q[b>>BeatShift];
-      spad_wr_req_o.row[b]  = slot_row_q[b>>BeatShift];
-      spad_wr_req_o.data[b] = slot_data_q[b>>BeatShift][b&(BeatWords-1)];
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      wr_valid_o[g] = spad_wr_gnt_i[g] && head_valid[g];
+      wr_entry_o[g] = q_beat_q[g][0].entry;
     end
   end
-
-  assign wr_valid_o = spad_wr_gnt_i ? slot_valid_q : '0;
-  assign wr_entry_o = slot_entry_q;
 
   // ===========================================================================
   // Descriptor beats
@@ -153,12 +227,17 @@ module vz_load_spadwr
   /* verilator lint_off UNUSEDSIGNAL */
   load_beat_t desc_sel;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       desc_taken;
 
   always_comb begin
-    desc_sel = '0;
-    for (int unsigned c = 0; c < NumCand; c++) begin
-      if (cand_take[c] && cand[c].desc) begin
-        desc_sel = cand[c];
+    desc_sel   = '0;
+    desc_taken = 1'b0;
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      for (int unsigned k = 0; k < PortTakes; k++) begin
+        if (pick_class[p][k][DescClass]) begin
+          desc_sel   = pick[p][k];
+          desc_taken = 1'b1;
+        end
       end
     end
   end
@@ -167,7 +246,7 @@ module vz_load_spadwr
     if (!rst_ni) begin
       desc_beat_o <= '0;
     end else begin
-      desc_beat_o.valid <= load && desc_taken;
+      desc_beat_o.valid <= desc_taken;
       desc_beat_o.slot  <= desc_sel.slot;
       desc_beat_o.beat  <= desc_sel.beat;
       desc_beat_o.err   <= desc_sel.err;
@@ -184,17 +263,43 @@ module vz_load_spadwr
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
+  logic [NumClass-1:0] class_count_ok;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumClass; c++) begin
+      int unsigned n;
+      n = 0;
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        for (int unsigned k = 0; k < PortTakes; k++) begin
+          n += int'(pick_class[p][k][c]);
+        end
+      end
+      class_count_ok[c] = (n <= 1);
+    end
+  end
+
   a_gnt_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({spad_wr_gnt_i, head_valid_i}));
+    !$isunknown({spad_wr_gnt_i, skid_valid_i}));
 
   a_gnt_requested: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_wr_gnt_i |-> spad_wr_req_o.valid);
+    (spad_wr_gnt_i & ~head_valid) == '0);
 
-  a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_wr_req_o.valid && !spad_wr_gnt_i |=> $stable(spad_wr_req_o));
+  a_one_per_class: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    class_count_ok == '1);
 
-  a_pop_in_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (take & ~{AxiPorts{2'b01}} & ~(take << 1)) == '0);
+  a_take_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (skid_take_o & ~skid_valid_i) == '0);
+
+  for (genvar g = 0; g < NumGroups; g++) begin : gen_group_checks
+    a_push_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push[g] |-> want[g]);
+
+    a_head_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid[g] && !spad_wr_gnt_i[g] |=> head_valid[g] && $stable(q_beat_q[g][0]));
+
+    a_queue_packed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      q_valid_q[g][GroupDepth-1] |-> q_valid_q[g][0]);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

@@ -44,7 +44,7 @@ module tb_vz_load;
   logic                         desc_req_ready;
   desc_beat_t                   desc_beat;
   spad_wr_req_t                 spad_req;
-  logic                         spad_gnt;
+  logic         [SpadGroups-1:0] spad_gnt;
   axi_ax_t      [AxiPorts-1:0]  ar;
   logic         [AxiPorts-1:0]  ar_valid;
   logic         [AxiPorts-1:0]  ar_ready;
@@ -588,9 +588,20 @@ module tb_vz_load;
   localparam int unsigned DiscardBound = 40;
 
   logic [31:0] spad [int unsigned];
-  logic        gnt_roll;
+  logic [SpadGroups-1:0] gnt_roll;
+  bit                    ntt_beside;
+  logic                  ntt_half;
 
-  assign spad_gnt = spad_req.valid && gnt_roll;
+  // Every group of 16 banks is granted on its own. Beside an NTT, its writes
+  // take one half of the banks (groups 0-3 or 4-7) in the order 0, 1, 1, 0.
+  assign ntt_half = cycle[0] ^ cycle[1];
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      spad_gnt[g] = spad_req.valid && spad_req.en[g*BeatWords] && gnt_roll[g] &&
+                    !(ntt_beside && (g / 4 == int'(ntt_half)));
+    end
+  end
 
   // read data of an aborted job stops reaching its region once the beats
   // already buffered at the abort have drained
@@ -607,10 +618,12 @@ module tb_vz_load;
 
   always @(posedge clk) begin
     int owner;
-    gnt_roll <= ($urandom_range(99, 0) < gnt_pct);
-    if (rst_n && spad_gnt) begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      gnt_roll[g] <= ($urandom_range(99, 0) < gnt_pct);
+    end
+    if (rst_n && spad_gnt != '0) begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (spad_req.en[b]) begin
+        if (spad_req.en[b] && spad_gnt[b/BeatWords]) begin
           spad[int'(spad_req.row[b]) * 128 + b] = spad_req.data[b];
           owner = aborted_owner(int'(spad_req.row[b]) / 32);
           if (owner >= 0) begin
@@ -1135,6 +1148,38 @@ module tb_vz_load;
     r_in_order = 1'b0;
   endtask
 
+  // The same two loads beside the write pattern of a running NTT, which
+  // leaves exactly the 64 banks the four ports need. Only a choice among
+  // every buffered beat keeps the ports busy (DR-14).
+  task automatic t_beside_ntt;
+    LoadCase a;
+    LoadCase b;
+    real     busy_pct;
+    a = new("beside ntt a", 27, 13, 8, 0, 8);
+    b = new("beside ntt b", 28, 13, 8, 16, 8);
+    a.granule  = 1'b1;
+    a.mem_incr = 1;
+    a.reg_incr = 1;
+    build_case(a);
+    build_case(b);
+    traffic(100, 100, 100, 200, 200);
+    r_in_order = 1'b1;
+    ntt_beside = 1'b1;
+    wait_cycles(300);
+    beats_seen = 0;
+    send_case(a);
+    send_case(b);
+    wait_done(a, 40000);
+    wait_done(b, 40000);
+    busy_pct = 100.0 * real'(beats_seen) / (real'(AxiPorts) * real'(last_beat - first_beat + 1));
+    $display("measured: beside NTT writes, read ports busy %0.1f%% over %0d beats", busy_pct,
+             beats_seen);
+    check(busy_pct >= 90.0, "read ports at least 90% busy beside NTT writes");
+    ntt_beside = 1'b0;
+    traffic(70, 85, 75, 10, 120);
+    r_in_order = 1'b0;
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1151,6 +1196,7 @@ module tb_vz_load;
     beats_seen    = 0;
     auto_abort    = 1'b1;
     r_in_order    = 1'b0;
+    ntt_beside    = 1'b0;
     // a falling edge before the first clock edge resets every flop
     rst_n         = 1'b1;
     #0.5 rst_n    = 1'b0;
@@ -1188,6 +1234,7 @@ module tb_vz_load;
     t_abort();
     t_reset();
     t_throughput();
+    t_beside_ntt();
 
     check(stray_reports == 0, $sformatf("%0d reports of unknown or aborted steps", stray_reports));
     $display("%0d passed, %0d failed", passed, failed);
