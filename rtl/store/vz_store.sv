@@ -31,9 +31,9 @@ module vz_store
   output logic                        cpl_req_ready_o,
   output cpl_rsp_t                    cpl_rsp_o,
 
-  // scratchpad read client
+  // scratchpad read client, one grant per group
   output spad_rd_req_t                spad_rd_req_o,
-  input  logic                        spad_rd_gnt_i,
+  input  logic [SpadGroups-1:0]       spad_rd_gnt_i,
   input  spad_rd_rsp_t                spad_rd_rsp_i,
 
   // AXI write channels
@@ -48,10 +48,10 @@ module vz_store
   output logic    [AxiPorts-1:0]      b_ready_o
 );
 
-  localparam int unsigned NumCand = AxiPorts + 2;
+  localparam int unsigned NumCand = 2 * AxiPorts + 1;
   localparam int unsigned CandIss = 0;
   localparam int unsigned CandRd = 1;
-  localparam int unsigned CandB = 2;
+  localparam int unsigned CandB = AxiPorts + 1;
 
   if ((Cfg.AxiPorts != AxiPorts) || (Cfg.AxiIdWidth != AxiIdW) ||
       (Cfg.AxiMaxWrites != NumTrk) || (Cfg.AxiDataWidth != AxiDataW)) begin : g_cfg_check
@@ -181,49 +181,62 @@ module vz_store
   // Ports
   // ===========================================================================
 
-  st_bdone_t [AxiPorts-1:0]               bdone;
-  logic      [AxiPorts-1:0]               rd_valid;
-  st_rdreq_t [AxiPorts-1:0]               rd_req;
-  logic      [AxiPorts-1:0]               rd_take;
-  logic                                   grp_valid;
-  st_rdtag_t                              grp_tag;
-  logic      [GroupBeats-1:0][AxiDataW-1:0] grp_data;
-  logic      [GroupBeats-1:0]             grp_poison;
-  st_trl_t   [NumAcc-1:0]                 trl;
-  logic      [AxiPorts-1:0]               trl_take;
-  logic      [AxiPorts-1:0][AccW-1:0]     trl_acc;
+  st_bdone_t  [AxiPorts-1:0]                                bdone;
+  logic       [AxiPorts-1:0][SpadGroups-1:0]                rd_valid;
+  st_rdreq_t  [AxiPorts-1:0][SpadGroups-1:0]                rd_req;
+  logic       [AxiPorts-1:0][SpadGroups-1:0]                rd_take;
+  logic       [SpadGroups-1:0]                              land_valid;
+  st_rdtag_t  [SpadGroups-1:0]                              land_tag;
+  logic       [SpadGroups-1:0][AxiDataW-1:0]                land_data;
+  logic       [SpadGroups-1:0]                              land_poison;
+  st_sum_t    [AxiPorts-1:0]                                sum;
+  st_poison_t [AxiPorts-1:0]                                poison;
+  st_trl_t    [NumAcc-1:0]                                  trl;
+  logic       [AxiPorts-1:0]                                trl_take;
+  logic       [AxiPorts-1:0][AccW-1:0]                      trl_acc;
 
   for (genvar p = 0; p < AxiPorts; p++) begin : g_port
+    logic     [SpadGroups-1:0] port_land;
+    st_slot_t [SpadGroups-1:0] port_slot;
+
+    always_comb begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        port_land[g] = land_valid[g] && (land_tag[g].port == p);
+        port_slot[g] = land_tag[g].slot;
+      end
+    end
+
     vz_store_port u_port (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ready_o      (port_ready[p]),
-      .push_i       (push_valid[p]),
-      .push_data_i  (push),
-      .aw_o         (aw_o[p]),
-      .aw_valid_o   (aw_valid_o[p]),
-      .aw_ready_i   (aw_ready_i[p]),
-      .w_o          (w_o[p]),
-      .w_valid_o    (w_valid_o[p]),
-      .w_ready_i    (w_ready_i[p]),
-      .b_i          (b_i[p]),
-      .b_valid_i    (b_valid_i[p]),
-      .b_ready_o    (b_ready_o[p]),
-      .bdone_o      (bdone[p]),
-      .rd_valid_o   (rd_valid[p]),
-      .rd_req_o     (rd_req[p]),
-      .rd_take_i    (rd_take[p]),
-      .grp_valid_i  (grp_valid && (grp_tag.port == p)),
-      .grp_buffer_i (grp_tag.req.buffer),
-      .grp_group_i  (grp_tag.req.group),
-      .grp_data_i   (grp_data),
-      .grp_poison_i (grp_poison),
-      .trl_i        (trl),
-      .trl_take_o   (trl_take[p]),
-      .trl_acc_o    (trl_acc[p]),
-      .cpl_data_i   (cpl_data),
-      .cpl_take_o   (cpl_take[p]),
-      .abort_i      (abort_q)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ready_o       (port_ready[p]),
+      .push_i        (push_valid[p]),
+      .push_data_i   (push),
+      .aw_o          (aw_o[p]),
+      .aw_valid_o    (aw_valid_o[p]),
+      .aw_ready_i    (aw_ready_i[p]),
+      .w_o           (w_o[p]),
+      .w_valid_o     (w_valid_o[p]),
+      .w_ready_i     (w_ready_i[p]),
+      .b_i           (b_i[p]),
+      .b_valid_i     (b_valid_i[p]),
+      .b_ready_o     (b_ready_o[p]),
+      .bdone_o       (bdone[p]),
+      .rd_valid_o    (rd_valid[p]),
+      .rd_req_o      (rd_req[p]),
+      .rd_take_i     (rd_take[p]),
+      .land_valid_i  (port_land),
+      .land_slot_i   (port_slot),
+      .land_data_i   (land_data),
+      .land_poison_i (land_poison),
+      .sum_o         (sum[p]),
+      .poison_o      (poison[p]),
+      .trl_i         (trl),
+      .trl_take_o    (trl_take[p]),
+      .trl_acc_o     (trl_acc[p]),
+      .cpl_data_i    (cpl_data),
+      .cpl_take_o    (cpl_take[p]),
+      .abort_i       (abort_q)
     );
   end
 
@@ -240,18 +253,16 @@ module vz_store
     .spad_rd_req_o (spad_rd_req_o),
     .spad_rd_gnt_i (spad_rd_gnt_i),
     .spad_rd_rsp_i (spad_rd_rsp_i),
-    .grp_valid_o   (grp_valid),
-    .grp_tag_o     (grp_tag),
-    .grp_data_o    (grp_data),
-    .grp_poison_o  (grp_poison)
+    .land_valid_o  (land_valid),
+    .land_tag_o    (land_tag),
+    .land_data_o   (land_data),
+    .land_poison_o (land_poison)
   );
 
   vz_store_csum u_csum (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .grp_valid_i (grp_valid),
-    .grp_tag_i   (grp_tag),
-    .grp_data_i  (grp_data),
+    .sum_i       (sum),
     .open_i      (acc_open),
     .close_i     (acc_close),
     .drop_i      (acc_drop),
@@ -274,15 +285,10 @@ module vz_store
 
   logic [NumJobs-1:0]              limbs_busy;
   logic [NumJobs-1:0]              err_pend;
-  logic                            poison_valid;
-  logic [63:0]                     poison_detail;
   logic [AxiPorts-1:0]             cpl_valid;
   logic [AxiPorts-1:0][QueueW-1:0] cpl_queue;
   logic [AxiPorts-1:0]             cpl_ok;
-  st_err_t [AxiPorts:0]            limbs_err;
-
-  assign poison_valid  = grp_valid && (grp_poison != '0);
-  assign poison_detail = 64'({grp_tag.req.row, grp_tag.req.group});
+  st_err_t [2*AxiPorts-1:0]        limbs_err;
 
   vz_store_limbs u_limbs (
     .clk_i           (clk_i),
@@ -297,17 +303,15 @@ module vz_store
     .query_attempt_i (head.attempt),
     .older_o         (older),
     .bdone_i         (bdone),
-    .poison_valid_i  (poison_valid),
-    .poison_ent_i    (grp_tag.req.ent),
-    .poison_detail_i (poison_detail),
+    .poison_i        (poison),
     .abort_i         (abort_q),
     .busy_o          (limbs_busy),
     .limb_o          (unit_prog_o.limb),
     .err_o           (limbs_err)
   );
 
-  assign err_cand[CandRd]                  = limbs_err[AxiPorts];
-  assign err_cand[CandB+AxiPorts-1:CandB] = limbs_err[AxiPorts-1:0];
+  assign err_cand[CandRd+AxiPorts-1:CandRd] = limbs_err[2*AxiPorts-1:AxiPorts];
+  assign err_cand[CandB+AxiPorts-1:CandB]   = limbs_err[AxiPorts-1:0];
 
   always_comb begin
     for (int p = 0; p < AxiPorts; p++) begin

@@ -9,13 +9,8 @@ module vz_store_csum
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
 
-  // row groups as read
-  input  logic                                  grp_valid_i,
-  // the port of the group is not needed for its checksum
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  st_rdtag_t                             grp_tag_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [GroupBeats-1:0][AxiDataW-1:0]   grp_data_i,
+  // data beats as sent, every port in burst order
+  input  st_sum_t [AxiPorts-1:0]                sum_i,
 
   // accumulator life
   input  st_acc_open_t                          open_i,
@@ -31,30 +26,61 @@ module vz_store_csum
 );
 
   // ===========================================================================
-  // Group contributions
+  // Beat contributions
   // ===========================================================================
 
-  logic [GroupBeats-1:0][BeatWords-1:0][WordW-1:0] words;
-  logic [GroupIdxW-1:0] group_index;
-  logic                 add_valid;
-  logic [CsumW-1:0]     add_sum;
-  logic [AccW-1:0]      add_acc;
+  logic [AxiPorts-1:0]                  add_valid;
+  logic [AxiPorts-1:0][CsumW-1:0]       add_sum;
+  logic [AxiPorts-1:0][AccW-1:0]        add_acc;
 
-  // group index within the limb: 16*burst + 8*half + group
-  assign words       = grp_data_i;
-  assign group_index = {grp_tag_i.req.bidx, grp_tag_i.req.half, 2'b0, grp_tag_i.req.group};
+  for (genvar p = 0; p < AxiPorts; p++) begin : g_tree
+    vz_store_csum_tree u_tree (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (sum_i[p].valid),
+      .in_words_i  (sum_i[p].data),
+      .in_index_i  (sum_i[p].index),
+      .in_acc_i    (sum_i[p].acc),
+      .out_valid_o (add_valid[p]),
+      .out_sum_o   (add_sum[p]),
+      .out_acc_o   (add_acc[p])
+    );
+  end
 
-  vz_store_csum_tree u_tree (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (grp_valid_i),
-    .in_words_i  (words),
-    .in_index_i  (group_index),
-    .in_acc_i    (grp_tag_i.req.acc),
-    .out_valid_o (add_valid),
-    .out_sum_o   (add_sum),
-    .out_acc_o   (add_acc)
-  );
+  // The four port contributions of a cycle are added in pairs per
+  // accumulator, and both pairs go into the sum the cycle after.
+  localparam int unsigned Pairs = AxiPorts / 2;
+  localparam int unsigned PairCntW = $clog2(AxiPorts + 1);
+
+  logic [NumAcc-1:0][Pairs-1:0][CsumW-1:0] pair_d;
+  logic [NumAcc-1:0][PairCntW-1:0]         pair_n_d;
+  logic [NumAcc-1:0][Pairs-1:0][CsumW-1:0] pair_q;
+  logic [NumAcc-1:0][PairCntW-1:0]         pair_n_q;
+
+  always_comb begin
+    for (int a = 0; a < NumAcc; a++) begin
+      pair_n_d[a] = '0;
+      for (int h = 0; h < Pairs; h++) begin
+        pair_d[a][h] = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (add_valid[2*h+k] && (add_acc[2*h+k] == AccW'(a))) begin
+            pair_d[a][h] = pair_d[a][h] + add_sum[2*h+k];
+            pair_n_d[a]  = pair_n_d[a] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q   <= '0;
+      pair_n_q <= '0;
+    end else begin
+      pair_q   <= pair_d;
+      pair_n_q <= pair_n_d;
+    end
+  end
 
   // ===========================================================================
   // Accumulators
@@ -65,8 +91,8 @@ module vz_store_csum
   logic [NumAcc-1:0]                 want_q;
   logic [NumAcc-1:0]                 done_q;
   logic [NumAcc-1:0]                 reducing_q;
-  logic [NumAcc-1:0][GroupCntW-1:0]  expect_q;
-  logic [NumAcc-1:0][GroupCntW-1:0]  got_q;
+  logic [NumAcc-1:0][BeatCntW-1:0]   expect_q;
+  logic [NumAcc-1:0][BeatCntW-1:0]   got_q;
   logic [NumAcc-1:0][CsumW-1:0]      sum_q;
   st_mod_t [NumAcc-1:0]              mod_q;
   logic [NumAcc-1:0][LogNW-1:0]      log_n_q;
@@ -125,15 +151,13 @@ module vz_store_csum
           done_q[a]     <= 1'b0;
           got_q[a]      <= '0;
         end else begin
-          if (add_valid && (add_acc == AccW'(a))) begin
-            got_q[a] <= got_q[a] + 1'b1;
-          end
+          got_q[a] <= got_q[a] + BeatCntW'(pair_n_q[a]);
           if (close_i.valid && (close_i.acc == AccW'(a))) begin
             closed_q[a] <= 1'b1;
             want_q[a]   <= close_i.trailer;
-            expect_q[a] <= close_i.groups;
+            expect_q[a] <= close_i.beats;
           end
-          // an accumulator without a trailer frees once its reads are in
+          // an accumulator without a trailer frees once its beats are in
           if (taken[a] || (busy_q[a] && complete[a] && !want_q[a])) begin
             busy_q[a] <= 1'b0;
           end
@@ -157,8 +181,8 @@ module vz_store_csum
         sum_q[a]   <= '0;
         mod_q[a]   <= open_i.modulus;
         log_n_q[a] <= open_i.log_n;
-      end else if (add_valid && (add_acc == AccW'(a))) begin
-        sum_q[a] <= sum_q[a] + add_sum;
+      end else begin
+        sum_q[a] <= sum_q[a] + pair_q[a][0] + pair_q[a][1];
       end
     end
     if (red_done) begin
@@ -206,8 +230,10 @@ module vz_store_csum
   a_close_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_i.valid |-> (busy_q[close_i.acc] || open_i.valid) && !closed_q[close_i.acc]);
 
-  a_add_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    add_valid |-> busy_q[add_acc]);
+  for (genvar a = 0; a < NumAcc; a++) begin : g_add_check
+    a_add_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pair_n_q[a] != '0) |-> busy_q[a] && !(open_i.valid && (open_i.acc == AccW'(a))));
+  end
 
   for (genvar a = 0; a < NumAcc; a++) begin : g_acc_check
     a_got_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,10 +1,11 @@
 // =============================================================================
-// vz_store_csum_tree.sv : weighted sum of one row group
+// vz_store_csum_tree.sv : weighted sum of one data beat
 // =============================================================================
 
-// The group holds beats t = g, g+2, g+4, g+6 of a 128-word row, so word o of
-// beat m has weight 32*m + o inside the group. Nodes carry the plain sum s and
-// the weighted sum w; joining a right node at distance d adds d*s_right.
+// Word o of the beat at limb beat index i is limb word 16*i + o, weight
+// 16*i + o + 1. Nodes carry the plain sum s and the in-beat weighted sum w;
+// joining a right node at distance d adds d*s_right. The beat then gives
+// (16*i + 1)*S + W.
 module vz_store_csum_tree
   import vz_pkg::*;
   import vz_store_pkg::*;
@@ -13,8 +14,8 @@ module vz_store_csum_tree
   input  logic                                  rst_ni,
 
   input  logic                                  in_valid_i,
-  input  logic [GroupBeats-1:0][BeatWords-1:0][WordW-1:0] in_words_i,
-  input  logic [GroupIdxW-1:0]                  in_index_i,
+  input  logic [BeatWords-1:0][WordW-1:0]       in_words_i,
+  input  logic [BeatIdxW-1:0]                   in_index_i,
   input  logic [AccW-1:0]                       in_acc_i,
 
   output logic                                  out_valid_o,
@@ -22,32 +23,24 @@ module vz_store_csum_tree
   output logic [AccW-1:0]                       out_acc_o
 );
 
-  localparam int unsigned Stages = 8;
-  localparam int unsigned N2 = GroupWords / 4;
-  localparam int unsigned N3 = GroupWords / 8;
-  localparam int unsigned N4 = GroupWords / 16;
-  localparam int unsigned N5 = GroupWords / 32;
+  localparam int unsigned Stages = 6;
+  localparam int unsigned N2 = BeatWords / 4;
+  localparam int unsigned N3 = BeatWords / 8;
   localparam int unsigned S2W = WordW + 2;
   localparam int unsigned W2W = WordW + 3;
   localparam int unsigned S3W = WordW + 3;
   localparam int unsigned W3W = WordW + 5;
-  localparam int unsigned S4W = WordW + 4;
-  localparam int unsigned W4W = WordW + 7;
-  localparam int unsigned S5W = WordW + 5;
-  localparam int unsigned W5W = WordW + 10;
-  localparam int unsigned GW = WordW + 6;
-  localparam int unsigned WW = WordW + 12;
-  localparam int unsigned PartW = 16;
-  localparam int unsigned PpW = GroupIdxW + PartW;
-  localparam int unsigned ProdW = GroupIdxW + GW;
+  localparam int unsigned GW = WordW + 4;
+  localparam int unsigned WW = WordW + 7;
+  localparam int unsigned PartW = 18;
+  localparam int unsigned PpW = BeatIdxW + PartW;
+  localparam int unsigned ProdW = BeatIdxW + GW;
 
-  logic [WordW-1:0] words[GroupWords];
+  logic [WordW-1:0] words[BeatWords];
 
   always_comb begin
-    for (int m = 0; m < GroupBeats; m++) begin
-      for (int o = 0; o < BeatWords; o++) begin
-        words[m*BeatWords+o] = in_words_i[m][o];
-      end
+    for (int o = 0; o < BeatWords; o++) begin
+      words[o] = in_words_i[o];
     end
   end
 
@@ -57,7 +50,7 @@ module vz_store_csum_tree
 
   logic [Stages-1:0]   valid_q;
   logic [AccW-1:0]     acc_q   [Stages];
-  logic [GroupIdxW-1:0] index_q [Stages-3];
+  logic [BeatIdxW-1:0] index_q [Stages-3];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,15 +88,11 @@ module vz_store_csum_tree
   end
 
   // ===========================================================================
-  // Stages 2 to 5: joins at distance 4, 8, 32 and 64
+  // Stages 2 and 3: joins at distance 4 and 8
   // ===========================================================================
 
   logic [S3W-1:0] s3_q [N3];
   logic [W3W-1:0] w3_q [N3];
-  logic [S4W-1:0] s4_q [N4];
-  logic [W4W-1:0] w4_q [N4];
-  logic [S5W-1:0] s5_q [N5];
-  logic [W5W-1:0] w5_q [N5];
   logic [GW-1:0]  g_q;
   logic [WW-1:0]  w_q;
 
@@ -112,41 +101,31 @@ module vz_store_csum_tree
       s3_q[i] <= S3W'(s2_q[2*i]) + S3W'(s2_q[2*i+1]);
       w3_q[i] <= W3W'(w2_q[2*i]) + W3W'(w2_q[2*i+1]) + (W3W'(s2_q[2*i+1]) << 2);
     end
-    for (int i = 0; i < N4; i++) begin
-      s4_q[i] <= S4W'(s3_q[2*i]) + S4W'(s3_q[2*i+1]);
-      w4_q[i] <= W4W'(w3_q[2*i]) + W4W'(w3_q[2*i+1]) + (W4W'(s3_q[2*i+1]) << 3);
-    end
-    for (int i = 0; i < N5; i++) begin
-      s5_q[i] <= S5W'(s4_q[2*i]) + S5W'(s4_q[2*i+1]);
-      w5_q[i] <= W5W'(w4_q[2*i]) + W5W'(w4_q[2*i+1]) + (W5W'(s4_q[2*i+1]) << 5);
-    end
-    g_q <= GW'(s5_q[0]) + GW'(s5_q[1]);
-    w_q <= WW'(w5_q[0]) + WW'(w5_q[1]) + (WW'(s5_q[1]) << 6);
+    g_q <= GW'(s3_q[0]) + GW'(s3_q[1]);
+    w_q <= WW'(w3_q[0]) + WW'(w3_q[1]) + (WW'(s3_q[1]) << 3);
   end
 
   // ===========================================================================
-  // Stages 6 to 8: (16*index + 1)*G + W
+  // Stages 4 to 6: (16*index + 1)*G + W
   // ===========================================================================
 
-  logic [PpW-1:0]     pp0_q;
-  logic [PpW-1:0]     pp1_q;
-  logic [PpW-1:0]     pp2_q;
-  logic [WW:0]        gw6_q;
-  logic [ProdW-1:0]   prod_q;
-  logic [WW:0]        gw7_q;
-  logic [CsumW-1:0]   sum_q;
-  logic [GroupIdxW-1:0] index5;
+  logic [PpW-1:0]   pp0_q;
+  logic [PpW-1:0]   pp1_q;
+  logic [WW:0]      gw4_q;
+  logic [ProdW-1:0] prod_q;
+  logic [WW:0]      gw5_q;
+  logic [CsumW-1:0] sum_q;
+  logic [BeatIdxW-1:0] index3;
 
-  assign index5 = index_q[Stages-4];
+  assign index3 = index_q[Stages-4];
 
   always_ff @(posedge clk_i) begin
-    pp0_q  <= PpW'(index5) * PpW'(g_q[PartW-1:0]);
-    pp1_q  <= PpW'(index5) * PpW'(g_q[2*PartW-1:PartW]);
-    pp2_q  <= PpW'(index5) * PpW'(g_q[GW-1:2*PartW]);
-    gw6_q  <= (WW + 1)'(g_q) + (WW + 1)'(w_q);
-    prod_q <= ProdW'(pp0_q) + (ProdW'(pp1_q) << PartW) + (ProdW'(pp2_q) << (2 * PartW));
-    gw7_q  <= gw6_q;
-    sum_q  <= (CsumW'(prod_q) << 4) + CsumW'(gw7_q);
+    pp0_q  <= PpW'(index3) * PpW'(g_q[PartW-1:0]);
+    pp1_q  <= PpW'(index3) * PpW'(g_q[GW-1:PartW]);
+    gw4_q  <= (WW + 1)'(g_q) + (WW + 1)'(w_q);
+    prod_q <= ProdW'(pp0_q) + (ProdW'(pp1_q) << PartW);
+    gw5_q  <= gw4_q;
+    sum_q  <= (CsumW'(prod_q) << 4) + CsumW'(gw5_q);
   end
 
   assign out_valid_o = valid_q[Stages-1];

@@ -150,7 +150,7 @@ module vz_store_issue
   logic                 go;
   logic                 go_data;
   logic                 go_park;
-  logic [GroupCntW-1:0] open_groups;
+  logic [BeatCntW-1:0]  open_beats;
 
   assign kill       = act_valid_i && abort_i[act_i.job];
   assign bad        = act_valid_i && cand_valid_i && (cand_i.cause != CauseNone);
@@ -172,7 +172,7 @@ module vz_store_issue
 
   assign cand_take_o = go || (act_valid_i && cand_valid_i && stop);
   assign end_o       = stop || (go && cand_i.last_step);
-  assign open_groups = GroupCntW'(open_bursts_q) << 2;
+  assign open_beats  = BeatCntW'(open_bursts_q) << BeatW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,9 +274,9 @@ module vz_store_issue
     end
 
     if (go_park) begin
-      acc_close_o = '{valid: 1'b1, acc: open_acc_q, trailer: 1'b1, groups: open_groups};
+      acc_close_o = '{valid: 1'b1, acc: open_acc_q, trailer: 1'b1, beats: open_beats};
     end else if (close_open) begin
-      acc_close_o = '{valid: 1'b1, acc: open_acc_q, trailer: 1'b0, groups: open_groups};
+      acc_close_o = '{valid: 1'b1, acc: open_acc_q, trailer: 1'b0, beats: open_beats};
     end
 
     if (close_open) begin

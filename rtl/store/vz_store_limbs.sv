@@ -22,17 +22,16 @@ module vz_store_limbs
 
   // write responses and poisoned reads
   input  st_bdone_t [AxiPorts-1:0]     bdone_i,
-  input  logic                         poison_valid_i,
-  input  logic [EntW-1:0]              poison_ent_i,
-  input  logic [63:0]                  poison_detail_i,
+  input  st_poison_t [AxiPorts-1:0]    poison_i,
 
   // job state
   input  logic [NumJobs-1:0]           abort_i,
   output logic [NumJobs-1:0]           busy_o,
 
-  // limb finished, and error candidates (one per port, then the poisoned read)
+  // limb finished, and error candidates (write responses, then poisoned
+  // beats, one per port each)
   output step_tag_t                    limb_o,
-  output st_err_t [AxiPorts:0]         err_o
+  output st_err_t [2*AxiPorts-1:0]     err_o
 );
 
   localparam int unsigned DecW = $clog2(AxiPorts + 1);
@@ -71,8 +70,10 @@ module vz_store_limbs
         err_set[bdone_i[p].ent] = 1'b1;
       end
     end
-    if (poison_valid_i) begin
-      err_set[poison_ent_i] = 1'b1;
+    for (int p = 0; p < AxiPorts; p++) begin
+      if (poison_i[p].valid) begin
+        err_set[poison_i[p].ent] = 1'b1;
+      end
     end
     if (close_i.valid && close_i.err) begin
       err_set[close_i.ent] = 1'b1;
@@ -218,15 +219,17 @@ module vz_store_limbs
           detail: 64'(bdone_i[p].addr)
       };
     end
-    err_o[AxiPorts] = '{
-        valid: poison_valid_i,
-        job: job_q[poison_ent_i],
-        attempt: attempt_q[poison_ent_i],
-        cause: CauseSpadDed,
-        step: step_q[poison_ent_i],
-        limb: limb_q[poison_ent_i],
-        detail: poison_detail_i
-    };
+    for (int p = 0; p < AxiPorts; p++) begin
+      err_o[AxiPorts+p] = '{
+          valid: poison_i[p].valid,
+          job: job_q[poison_i[p].ent],
+          attempt: attempt_q[poison_i[p].ent],
+          cause: CauseSpadDed,
+          step: step_q[poison_i[p].ent],
+          limb: limb_q[poison_i[p].ent],
+          detail: poison_i[p].detail
+      };
+    end
   end
 
   // ===========================================================================
@@ -248,10 +251,10 @@ module vz_store_limbs
   a_close_live: assert property (@(posedge clk_i) disable iff (!rst_ni)
     close_i.valid |-> valid_q[close_i.ent] && !closed_q[close_i.ent]);
 
-  a_poison_live: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    poison_valid_i |-> valid_q[poison_ent_i]);
-
   for (genvar p = 0; p < AxiPorts; p++) begin : g_port_check
+    a_poison_live: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      poison_i[p].valid |-> valid_q[poison_i[p].ent]);
+
     a_b_live: assert property (@(posedge clk_i) disable iff (!rst_ni)
       bdone_i[p].valid && (bdone_i[p].kind != KindCpl) |-> valid_q[bdone_i[p].ent]);
   end

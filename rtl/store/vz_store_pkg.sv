@@ -26,9 +26,7 @@ package vz_store_pkg;
   localparam int unsigned CmdDepth = 4;
   localparam int unsigned CmdPtrW = $clog2(CmdDepth);
 
-  // a row group is four 16-word beats from one half of the banks
-  localparam int unsigned GroupBeats = 4;
-  localparam int unsigned GroupWords = GroupBeats * BeatWords;
+  // a data burst is two scratchpad rows of eight beats
   localparam int unsigned BeatW = $clog2(BurstBeats);
   localparam int unsigned SkewW = 2;
 
@@ -36,7 +34,7 @@ package vz_store_pkg;
   localparam int unsigned BurstIdxW = 9;
   localparam int unsigned DataIdxW = 8;
   localparam int unsigned LimbCntW = 9;
-  localparam int unsigned GroupCntW = 11;
+  localparam int unsigned BeatCntW = DataIdxW + 1 + BeatW;
 
   // quad address widths, one spare bit catches a wrap
   localparam int unsigned MemAddrW = AxiAddrW + 1;
@@ -46,7 +44,7 @@ package vz_store_pkg;
 
   // checksum widths
   localparam int unsigned CsumW = 64;
-  localparam int unsigned GroupIdxW = 12;
+  localparam int unsigned BeatIdxW = DataIdxW + BeatW;
 
   // tracker record keeps the address above the beat offset
   localparam int unsigned TrkAddrW = AxiAddrW - 6;
@@ -142,12 +140,12 @@ package vz_store_pkg;
     logic [LogNW-1:0] log_n;
   } st_acc_open_t;
 
-  // accumulator closed with the number of row groups it will receive
+  // accumulator closed with the number of beats it will receive
   typedef struct packed {
-    logic                 valid;
-    logic [AccW-1:0]      acc;
-    logic                 trailer;
-    logic [GroupCntW-1:0] groups;
+    logic                valid;
+    logic [AccW-1:0]     acc;
+    logic                trailer;
+    logic [BeatCntW-1:0] beats;
   } st_acc_close_t;
 
   // burst handed to a port
@@ -163,23 +161,38 @@ package vz_store_pkg;
     logic [SkewW-1:0]    skew1;
   } st_push_t;
 
-  // one row group read, as a port asks for it
+  // place of a beat in the port's burst buffers: buffer half and burst row
+  typedef struct packed {
+    logic half;
+    logic upper;
+  } st_slot_t;
+
+  // beat read offered by a port for one group of 16 banks
   typedef struct packed {
     logic [SpadRowW-1:0] row;
-    logic [SkewW-1:0]    skew;
-    logic                group;
-    logic                half;
-    logic                buffer;
-    logic [AccW-1:0]     acc;
-    logic [DataIdxW-1:0] bidx;
-    logic [EntW-1:0]     ent;
+    st_slot_t            slot;
   } st_rdreq_t;
 
-  // tag of a granted group read
+  // tag of a granted beat read
   typedef struct packed {
     logic [$clog2(AxiPorts)-1:0] port;
-    st_rdreq_t                   req;
+    st_slot_t                    slot;
   } st_rdtag_t;
+
+  // data beat leaving a port, into the checksum
+  typedef struct packed {
+    logic                valid;
+    logic [AccW-1:0]     acc;
+    logic [BeatIdxW-1:0] index;
+    logic [AxiDataW-1:0] data;
+  } st_sum_t;
+
+  // data beat sent with a word read poisoned
+  typedef struct packed {
+    logic            valid;
+    logic [EntW-1:0] ent;
+    logic [63:0]     detail;
+  } st_poison_t;
 
   // write response after the tracker lookup
   typedef struct packed {

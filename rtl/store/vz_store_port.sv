@@ -28,17 +28,20 @@ module vz_store_port
   // write responses after the tracker lookup
   output st_bdone_t                            bdone_o,
 
-  // row group reads
-  output logic                                 rd_valid_o,
-  output st_rdreq_t                            rd_req_o,
-  input  logic                                 rd_take_i,
+  // beat reads, one offer per group of 16 banks
+  output logic      [SpadGroups-1:0]                rd_valid_o,
+  output st_rdreq_t [SpadGroups-1:0]                rd_req_o,
+  input  logic      [SpadGroups-1:0]                rd_take_i,
 
-  // row group data
-  input  logic                                 grp_valid_i,
-  input  logic                                 grp_buffer_i,
-  input  logic                                 grp_group_i,
-  input  logic [GroupBeats-1:0][AxiDataW-1:0]  grp_data_i,
-  input  logic [GroupBeats-1:0]                grp_poison_i,
+  // beats read, by group
+  input  logic      [SpadGroups-1:0]                land_valid_i,
+  input  st_slot_t  [SpadGroups-1:0]                land_slot_i,
+  input  logic      [SpadGroups-1:0][AxiDataW-1:0]  land_data_i,
+  input  logic      [SpadGroups-1:0]                land_poison_i,
+
+  // data beats sent, for the checksum and the poison report
+  output st_sum_t                              sum_o,
+  output st_poison_t                           poison_o,
 
   // trailers and completion records
   input  st_trl_t [NumAcc-1:0]                 trl_i,
@@ -52,7 +55,6 @@ module vz_store_port
 );
 
   localparam int unsigned CmdCntW = CmdPtrW + 1;
-  localparam int unsigned LaneW = $clog2(GroupBeats);
   localparam int unsigned LaneDepth = 2 * 2;
   localparam int unsigned LaneAddrW = $clog2(LaneDepth);
   localparam int unsigned LaneDataW = AxiDataW + 1;
@@ -218,58 +220,94 @@ module vz_store_port
   end
 
   // ===========================================================================
-  // Row buffers, read side
+  // Burst buffers, read side
   // ===========================================================================
 
-  // Two row buffers of eight beats. A row is read as group 0 (beats 0, 2, 4,
-  // 6) and group 1 (beats 1, 3, 5, 7); group 0 claims the buffer.
-  logic [1:0]      rb_busy_q;
-  logic [1:0][1:0] rb_have_q;
-  logic            rb_wr_q;
-  logic            rb_rd_q;
-  logic            half_q;
-  logic            group_q;
-  logic [BeatW-1:0] beat_q;
-  logic            rb_release;
+  // Two buffers of one data burst each. The read cursor opens the next data
+  // burst in a free buffer, and every beat of an open burst may be read in
+  // any order. Beat t of a burst sits in group {t[2:1] ^ skew, t[0]} of row
+  // t[3], so each group holds exactly two beats of each burst.
+  logic [1:0]                     rb_busy_q;
+  logic [1:0][BurstBeats-1:0]     rb_need_q;
+  logic [1:0][BurstBeats-1:0]     rb_have_q;
+  logic [1:0][SpadRowW-1:0]       rb_row_q;
+  logic [1:0][1:0][SkewW-1:0]     rb_skew_q;
+  logic                           rb_wr_q;
+  logic                           rb_rd_q;
+  logic [BeatW-1:0]               beat_q;
+  logic                           rb_open;
+  logic                           rb_release;
 
-  assign rd_valid_o = rd_has && (rd_cmd.kind == KindData) && (group_q || !rb_busy_q[rb_wr_q]);
-  assign rd_req_o   = '{row: rd_cmd.row + SpadRowW'(half_q),
-                        skew: half_q ? rd_cmd.skew1 : rd_cmd.skew0,
-                        group: group_q, half: half_q, buffer: rb_wr_q,
-                        acc: rd_cmd.acc, bidx: rd_cmd.bidx, ent: rd_cmd.ent};
+  function automatic logic [BeatW-1:0] beat_of(input logic [SpadGroupW-1:0] group,
+                                               input logic upper,
+                                               input logic [SkewW-1:0] skew);
+    return {upper, group[SpadGroupW-1:1] ^ skew, group[0]};
+  endfunction
+
+  function automatic logic [SpadGroupW-1:0] group_of(input logic [SpadGroupW-1:0] chunk,
+                                                     input logic [SkewW-1:0] skew);
+    return {chunk[SpadGroupW-1:1] ^ skew, chunk[0]};
+  endfunction
+
+  assign rb_open = rd_has && (rd_cmd.kind == KindData) && !rb_busy_q[rb_wr_q];
+
+  // offers: the burst W sends first, its first row first
+  logic [SpadGroups-1:0][BeatW-1:0] offer_beat;
+
+  always_comb begin
+    logic half;
+    logic upper;
+    logic [BeatW-1:0] beat;
+    for (int g = 0; g < SpadGroups; g++) begin
+      rd_valid_o[g] = 1'b0;
+      rd_req_o[g]   = '0;
+      offer_beat[g] = '0;
+      for (int k = 3; k >= 0; k--) begin
+        half  = rb_rd_q ^ k[1];
+        upper = k[0];
+        beat  = beat_of(SpadGroupW'(g), upper, rb_skew_q[half][upper]);
+        if (rb_busy_q[half] && rb_need_q[half][beat]) begin
+          rd_valid_o[g]    = 1'b1;
+          rd_req_o[g].row  = rb_row_q[half] + SpadRowW'(upper);
+          rd_req_o[g].slot = '{half: half, upper: upper};
+          offer_beat[g]    = beat;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q  <= '0;
       rd_ptr_q  <= '0;
       rb_busy_q <= '0;
+      rb_need_q <= '0;
       rb_have_q <= '0;
       rb_wr_q   <= 1'b0;
-      half_q    <= 1'b0;
-      group_q   <= 1'b0;
     end else begin
       if (push_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
 
-      if (rd_skip) begin
+      if (rd_skip || rb_open) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
-      end else if (rd_take_i) begin
-        if (!group_q) begin
-          rb_busy_q[rb_wr_q] <= 1'b1;
-          group_q            <= 1'b1;
-        end else begin
-          group_q <= 1'b0;
-          rb_wr_q <= !rb_wr_q;
-          half_q  <= !half_q;
-          if (half_q) begin
-            rd_ptr_q <= rd_ptr_q + 1'b1;
-          end
-        end
+      end
+      if (rb_open) begin
+        rb_busy_q[rb_wr_q] <= 1'b1;
+        rb_need_q[rb_wr_q] <= '1;
+        rb_have_q[rb_wr_q] <= '0;
+        rb_wr_q            <= !rb_wr_q;
       end
 
-      if (grp_valid_i) begin
-        rb_have_q[grp_buffer_i][grp_group_i] <= 1'b1;
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (rd_take_i[g]) begin
+          rb_need_q[rd_req_o[g].slot.half][offer_beat[g]] <= 1'b0;
+        end
+        if (land_valid_i[g]) begin
+          rb_have_q[land_slot_i[g].half][beat_of(SpadGroupW'(g), land_slot_i[g].upper,
+                                                 rb_skew_q[land_slot_i[g].half][land_slot_i[g].upper])]
+              <= 1'b1;
+        end
       end
 
       if (rb_release) begin
@@ -279,30 +317,39 @@ module vz_store_port
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (rb_open) begin
+      rb_row_q[rb_wr_q]     <= rd_cmd.row;
+      rb_skew_q[rb_wr_q][0] <= rd_cmd.skew0;
+      rb_skew_q[rb_wr_q][1] <= rd_cmd.skew1;
+    end
+  end
+
   // ===========================================================================
-  // Row buffer lanes
+  // Burst buffer lanes
   // ===========================================================================
 
-  logic [GroupBeats-1:0]                 lane_rd_en;
-  logic [LaneAddrW-1:0]                  lane_rd_addr;
-  logic [GroupBeats-1:0][LaneDataW-1:0]  lane_rd_data;
-  logic [LaneAddrW-1:0]                  lane_wr_addr;
+  // one lane per group, written straight from that group's banks
+  logic [SpadGroups-1:0]                lane_rd_en;
+  logic [LaneAddrW-1:0]                 lane_rd_addr;
+  logic [SpadGroups-1:0][LaneDataW-1:0] lane_rd_data;
+  logic [SpadGroupW-1:0]                lane_sel;
 
-  assign lane_wr_addr = {grp_buffer_i, grp_group_i};
-  assign lane_rd_addr = {rb_rd_q, beat_q[0]};
+  assign lane_sel     = group_of(beat_q[SpadGroupW-1:0], rb_skew_q[rb_rd_q][beat_q[BeatW-1]]);
+  assign lane_rd_addr = {rb_rd_q, beat_q[BeatW-1]};
 
-  for (genvar m = 0; m < GroupBeats; m++) begin : g_lane
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_lane
     vz_ram_1r1w #(
       .Depth (LaneDepth),
       .Width (LaneDataW)
     ) u_lane (
       .clk_i     (clk_i),
-      .wr_en_i   (grp_valid_i),
-      .wr_addr_i (lane_wr_addr),
-      .wr_data_i ({grp_poison_i[m], grp_data_i[m]}),
-      .rd_en_i   (lane_rd_en[m]),
+      .wr_en_i   (land_valid_i[g]),
+      .wr_addr_i ({land_slot_i[g].half, land_slot_i[g].upper}),
+      .wr_data_i ({land_poison_i[g], land_data_i[g]}),
+      .rd_en_i   (lane_rd_en[g]),
       .rd_addr_i (lane_rd_addr),
-      .rd_data_o (lane_rd_data[m])
+      .rd_data_o (lane_rd_data[g])
     );
   end
 
@@ -310,19 +357,23 @@ module vz_store_port
   // W beat fetch
   // ===========================================================================
 
-  logic            w_valid_q;
-  logic            skid_valid_q;
-  logic            s1_valid_q;
-  logic            w_fire;
-  logic            credit_ok;
-  logic            src_ok;
-  logic            w_go;
-  src_e            s1_src_q;
-  logic [LaneW-1:0] s1_lane_q;
-  logic [JobW-1:0] s1_job_q;
-  wr_kind_e        s1_kind_q;
-  logic            s1_last_q;
-  trailer_t        s1_trl_q;
+  logic                  w_valid_q;
+  logic                  skid_valid_q;
+  logic                  s1_valid_q;
+  logic                  w_fire;
+  logic                  credit_ok;
+  logic                  src_ok;
+  logic                  w_go;
+  src_e                  s1_src_q;
+  logic [SpadGroupW-1:0] s1_lane_q;
+  logic [JobW-1:0]       s1_job_q;
+  wr_kind_e              s1_kind_q;
+  logic                  s1_last_q;
+  trailer_t              s1_trl_q;
+  logic [AccW-1:0]       s1_acc_q;
+  logic [BeatIdxW-1:0]   s1_index_q;
+  logic [EntW-1:0]       s1_ent_q;
+  logic [AxiAddrW-1:0]   s1_addr_q;
 
   assign w_fire    = w_valid_q && w_ready_i;
   assign credit_ok = (2'(w_valid_q) + 2'(skid_valid_q) + 2'(s1_valid_q) - 2'(w_fire)) <
@@ -330,14 +381,14 @@ module vz_store_port
 
   always_comb begin
     unique case (w_cmd.kind)
-      KindData:    src_ok = rb_have_q[rb_rd_q][beat_q[0]];
+      KindData:    src_ok = rb_have_q[rb_rd_q][beat_q];
       KindTrailer: src_ok = trl_i[w_cmd.acc].valid;
       default:     src_ok = 1'b1;
     endcase
   end
 
   assign w_go       = w_has && src_ok && credit_ok;
-  assign rb_release = w_go && (w_cmd.kind == KindData) && (beat_q[2:0] == 3'd7);
+  assign rb_release = w_go && (w_cmd.kind == KindData) && (beat_q == BeatW'(BurstBeats - 1));
   assign w_pop      = w_go && ((w_cmd.kind != KindData) || (beat_q == BeatW'(BurstBeats - 1)));
   assign trl_take_o = w_go && (w_cmd.kind == KindTrailer);
   assign trl_acc_o  = w_cmd.acc;
@@ -345,7 +396,7 @@ module vz_store_port
   always_comb begin
     lane_rd_en = '0;
     if (w_go && (w_cmd.kind == KindData)) begin
-      lane_rd_en[beat_q[2:1]] = 1'b1;
+      lane_rd_en[lane_sel] = 1'b1;
     end
   end
 
@@ -371,14 +422,18 @@ module vz_store_port
 
   always_ff @(posedge clk_i) begin
     if (w_go) begin
-      s1_src_q  <= (w_cmd.kind == KindData) ? SrcLane :
-                   (w_cmd.kind == KindTrailer) ? SrcTrailer : SrcCpl;
-      s1_lane_q <= beat_q[2:1];
-      s1_job_q  <= w_cmd.job;
-      s1_kind_q <= w_cmd.kind;
-      s1_last_q <= (w_cmd.kind != KindData) || (beat_q == BeatW'(BurstBeats - 1));
-      s1_trl_q  <= '{checksum: trl_i[w_cmd.acc].checksum, mod_index: trl_i[w_cmd.acc].mod_index,
-                     log_n: trl_i[w_cmd.acc].log_n, default: '0};
+      s1_src_q   <= (w_cmd.kind == KindData) ? SrcLane :
+                    (w_cmd.kind == KindTrailer) ? SrcTrailer : SrcCpl;
+      s1_lane_q  <= lane_sel;
+      s1_job_q   <= w_cmd.job;
+      s1_kind_q  <= w_cmd.kind;
+      s1_last_q  <= (w_cmd.kind != KindData) || (beat_q == BeatW'(BurstBeats - 1));
+      s1_trl_q   <= '{checksum: trl_i[w_cmd.acc].checksum, mod_index: trl_i[w_cmd.acc].mod_index,
+                      log_n: trl_i[w_cmd.acc].log_n, default: '0};
+      s1_acc_q   <= w_cmd.acc;
+      s1_index_q <= {w_cmd.bidx, beat_q};
+      s1_ent_q   <= w_cmd.ent;
+      s1_addr_q  <= w_cmd.addr + AxiAddrW'({beat_q, 6'b0});
     end
   end
 
@@ -410,6 +465,19 @@ module vz_store_port
       SrcTrailer: s1_beat.data = s1_trl_q;
       default:    s1_beat.data = cpl_data_i;
     endcase
+  end
+
+  // every data beat of the port passes here once, in burst order
+  always_comb begin
+    sum_o          = '0;
+    sum_o.valid    = s1_valid_q && (s1_src_q == SrcLane);
+    sum_o.acc      = s1_acc_q;
+    sum_o.index    = s1_index_q;
+    sum_o.data     = s1_beat.data;
+    poison_o       = '0;
+    poison_o.valid = sum_o.valid && s1_beat.poison;
+    poison_o.ent   = s1_ent_q;
+    poison_o.detail = 64'(s1_addr_q);
   end
 
   assign w_free    = !w_valid_q || w_ready_i;
@@ -516,13 +584,22 @@ module vz_store_port
     push_i |-> ready_o);
 
   a_take_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_take_i |-> rd_valid_o);
+    (rd_take_i & ~rd_valid_o) == '0);
 
   a_s1_drains: assert property (@(posedge clk_i) disable iff (!rst_ni)
     s1_valid_q |-> !(skid_valid_q && !w_free));
 
-  a_group_claimed: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grp_valid_i |-> rb_busy_q[grp_buffer_i] && !rb_have_q[grp_buffer_i][grp_group_i]);
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_land_check
+    a_land_open: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land_valid_i[g] |-> rb_busy_q[land_slot_i[g].half]);
+
+    a_land_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land_valid_i[g] |-> !rb_have_q[land_slot_i[g].half][beat_of(SpadGroupW'(g),
+          land_slot_i[g].upper, rb_skew_q[land_slot_i[g].half][land_slot_i[g].upper])]);
+  end
+
+  a_have_taken: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rb_have_q[0] & rb_need_q[0]) == '0 && (rb_have_q[1] & rb_need_q[1]) == '0);
 
   a_aw_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i && (push_data_i.kind != KindCpl) |-> push_data_i.addr[9:0] == '0);

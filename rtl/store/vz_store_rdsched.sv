@@ -1,102 +1,59 @@
 // =============================================================================
-// vz_store_rdsched.sv : scratchpad row group reads for the four ports
+// vz_store_rdsched.sv : scratchpad beat reads for the four ports
 // =============================================================================
 
 module vz_store_rdsched
   import vz_pkg::*;
   import vz_store_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+  input  logic                                             clk_i,
+  input  logic                                             rst_ni,
 
-  // group requests of the ports
-  input  logic        [AxiPorts-1:0]             rd_valid_i,
-  input  st_rdreq_t   [AxiPorts-1:0]             rd_req_i,
-  output logic        [AxiPorts-1:0]             rd_take_o,
+  // beat offers of the ports, one per group
+  input  logic      [AxiPorts-1:0][SpadGroups-1:0]         rd_valid_i,
+  input  st_rdreq_t [AxiPorts-1:0][SpadGroups-1:0]         rd_req_i,
+  output logic      [AxiPorts-1:0][SpadGroups-1:0]         rd_take_o,
 
-  // scratchpad read client
-  output spad_rd_req_t                           spad_rd_req_o,
-  input  logic                                   spad_rd_gnt_i,
-  input  spad_rd_rsp_t                           spad_rd_rsp_i,
+  // scratchpad read client, one grant per group
+  output spad_rd_req_t                                     spad_rd_req_o,
+  input  logic      [SpadGroups-1:0]                       spad_rd_gnt_i,
+  input  spad_rd_rsp_t                                     spad_rd_rsp_i,
 
-  // group data in beat order
-  output logic                                   grp_valid_o,
-  output st_rdtag_t                              grp_tag_o,
-  output logic        [GroupBeats-1:0][AxiDataW-1:0] grp_data_o,
-  output logic        [GroupBeats-1:0]           grp_poison_o
+  // beats read, by group
+  output logic      [SpadGroups-1:0]                       land_valid_o,
+  output st_rdtag_t [SpadGroups-1:0]                       land_tag_o,
+  output logic      [SpadGroups-1:0][AxiDataW-1:0]         land_data_o,
+  output logic      [SpadGroups-1:0]                       land_poison_o
 );
 
   localparam int unsigned PortW = $clog2(AxiPorts);
-  localparam int unsigned ChunkW = $clog2(NumBanks / BeatWords);
-
-  // banks of group g have bank bit 4 equal to g
-  function automatic logic [NumBanks-1:0] group_mask(input logic group);
-    logic [NumBanks-1:0] mask;
-    for (int b = 0; b < NumBanks; b++) begin
-      mask[b] = (b[4] == group);
-    end
-    return mask;
-  endfunction
 
   // ===========================================================================
-  // Request register
+  // Beat per group
   // ===========================================================================
 
-  // A request is committed to its port only when granted. It is held until
-  // then, and the next choice skips its port, whose state has not moved yet.
-  // Group 1 of a row follows its group 0 directly, so a row buffer refills
-  // within the eight cycles that the port's other buffer takes to drain.
-  logic                 req_valid_q;
-  logic [PortW-1:0]     req_port_q;
-  st_rdreq_t            req_q;
-  st_rdreq_t            follow;
-  logic [PortW-1:0]     rr_q;
-  logic [AxiPorts-1:0]  eligible;
-  logic [PortW-1:0]     pick;
-  logic                 pick_any;
-  logic                 gnt;
-  logic                 load;
-
-  assign gnt  = req_valid_q && spad_rd_gnt_i;
-  assign load = !req_valid_q || gnt;
+  // Every group presents one beat from a register. A group whose beat is
+  // granted, or that has none, takes the next offer at once, in rotating
+  // port order, so the grant only gates the refill.
+  logic      [SpadGroups-1:0]                slot_valid_q;
+  st_rdtag_t [SpadGroups-1:0]                slot_tag_q;
+  logic      [SpadGroups-1:0][SpadRowW-1:0]  slot_row_q;
+  logic      [SpadGroups-1:0][PortW-1:0]     rr_q;
+  logic      [SpadGroups-1:0]                free;
+  logic      [SpadGroups-1:0]                pick_any;
+  logic      [SpadGroups-1:0][PortW-1:0]     pick;
 
   always_comb begin
-    follow       = req_q;
-    follow.group = 1'b1;
-  end
-
-  always_comb begin
-    eligible = rd_valid_i;
-    if (req_valid_q) begin
-      eligible[req_port_q] = 1'b0;
-    end
-    pick     = rr_q;
-    pick_any = 1'b0;
-    for (int i = AxiPorts - 1; i >= 0; i--) begin
-      if (eligible[PortW'(32'(rr_q)+i)]) begin
-        pick     = PortW'(32'(rr_q) + i);
-        pick_any = 1'b1;
-      end
-    end
-    if (req_valid_q && !req_q.group) begin
-      pick     = req_port_q;
-      pick_any = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_port_q  <= '0;
-      req_q       <= '0;
-      rr_q        <= '0;
-    end else if (load) begin
-      req_valid_q <= pick_any;
-      if (pick_any) begin
-        req_port_q <= pick;
-        req_q      <= (req_valid_q && (pick == req_port_q)) ? follow : rd_req_i[pick];
-        if (!req_valid_q || req_q.group) begin
-          rr_q <= pick + 1'b1;
+    logic [PortW-1:0] p;
+    for (int g = 0; g < SpadGroups; g++) begin
+      free[g]     = !slot_valid_q[g] || spad_rd_gnt_i[g];
+      pick_any[g] = 1'b0;
+      pick[g]     = rr_q[g];
+      for (int i = AxiPorts - 1; i >= 0; i--) begin
+        p = rr_q[g] + PortW'(i);
+        if (rd_valid_i[p][g]) begin
+          pick_any[g] = 1'b1;
+          pick[g]     = p;
         end
       end
     end
@@ -104,17 +61,44 @@ module vz_store_rdsched
 
   always_comb begin
     rd_take_o = '0;
-    if (gnt) begin
-      rd_take_o[req_port_q] = 1'b1;
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (free[g] && pick_any[g]) begin
+        rd_take_o[pick[g]][g] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      rr_q         <= '0;
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (free[g]) begin
+          slot_valid_q[g] <= pick_any[g];
+          if (pick_any[g]) begin
+            rr_q[g] <= pick[g] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (free[g] && pick_any[g]) begin
+        slot_tag_q[g] <= '{port: pick[g], slot: rd_req_i[pick[g]][g].slot};
+        slot_row_q[g] <= rd_req_i[pick[g]][g].row;
+      end
     end
   end
 
   always_comb begin
     spad_rd_req_o       = '0;
-    spad_rd_req_o.valid = req_valid_q;
-    spad_rd_req_o.en    = req_valid_q ? group_mask(req_q.group) : '0;
+    spad_rd_req_o.valid = |slot_valid_q;
     for (int b = 0; b < NumBanks; b++) begin
-      spad_rd_req_o.row[b] = req_q.row;
+      spad_rd_req_o.en[b]  = slot_valid_q[b/BeatWords];
+      spad_rd_req_o.row[b] = slot_row_q[b/BeatWords];
     end
   end
 
@@ -122,66 +106,58 @@ module vz_store_rdsched
   // Read latency
   // ===========================================================================
 
-  logic      [SpadRdLatency-1:0] tag_valid_q;
-  st_rdtag_t                     tag_q [SpadRdLatency];
-  st_rdtag_t                     tag_out;
+  logic      [SpadRdLatency-1:0][SpadGroups-1:0] tag_valid_q;
+  st_rdtag_t [SpadGroups-1:0]                    tag_q [SpadRdLatency];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_valid_q <= '0;
     end else begin
-      tag_valid_q <= {tag_valid_q[SpadRdLatency-2:0], gnt};
+      tag_valid_q[0] <= spad_rd_gnt_i & slot_valid_q;
+      for (int s = 1; s < SpadRdLatency; s++) begin
+        tag_valid_q[s] <= tag_valid_q[s-1];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q[0] <= '{port: req_port_q, req: req_q};
+    tag_q[0] <= slot_tag_q;
     for (int s = 1; s < SpadRdLatency; s++) begin
       tag_q[s] <= tag_q[s-1];
     end
   end
 
-  assign tag_out = tag_q[SpadRdLatency-1];
-
   // ===========================================================================
-  // Unskew
+  // Beats to the ports
   // ===========================================================================
 
-  // Beat m of the group sits in the 16-bank chunk {m[1]^P_odd, m[0]^P_even, g}.
-  logic      grp_valid_q;
-  st_rdtag_t grp_tag_q;
-  logic [GroupBeats-1:0][AxiDataW-1:0] grp_data_q;
-  logic [GroupBeats-1:0]               grp_poison_q;
-  logic [GroupBeats-1:0][ChunkW-1:0]   chunk;
-
-  always_comb begin
-    for (int m = 0; m < GroupBeats; m++) begin
-      chunk[m] = {2'(m) ^ tag_out.req.skew, tag_out.req.group};
-    end
-  end
+  logic      [SpadGroups-1:0]               land_valid_q;
+  st_rdtag_t [SpadGroups-1:0]               land_tag_q;
+  logic      [SpadGroups-1:0][AxiDataW-1:0] land_data_q;
+  logic      [SpadGroups-1:0]               land_poison_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grp_valid_q <= 1'b0;
+      land_valid_q <= '0;
     end else begin
-      grp_valid_q <= tag_valid_q[SpadRdLatency-1];
+      land_valid_q <= tag_valid_q[SpadRdLatency-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tag_valid_q[SpadRdLatency-1]) begin
-      grp_tag_q <= tag_out;
-      for (int m = 0; m < GroupBeats; m++) begin
-        grp_data_q[m]   <= spad_rd_rsp_i.data[32'(chunk[m]) * BeatWords +: BeatWords];
-        grp_poison_q[m] <= |spad_rd_rsp_i.poison[32'(chunk[m]) * BeatWords +: BeatWords];
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (tag_valid_q[SpadRdLatency-1][g]) begin
+        land_tag_q[g]    <= tag_q[SpadRdLatency-1][g];
+        land_data_q[g]   <= spad_rd_rsp_i.data[g*BeatWords+:BeatWords];
+        land_poison_q[g] <= |spad_rd_rsp_i.poison[g*BeatWords+:BeatWords];
       end
     end
   end
 
-  assign grp_valid_o  = grp_valid_q;
-  assign grp_tag_o    = grp_tag_q;
-  assign grp_data_o   = grp_data_q;
-  assign grp_poison_o = grp_poison_q;
+  assign land_valid_o  = land_valid_q;
+  assign land_tag_o    = land_tag_q;
+  assign land_data_o   = land_data_q;
+  assign land_poison_o = land_poison_q;
 
   // ===========================================================================
   // Assertions
@@ -196,16 +172,19 @@ module vz_store_rdsched
     !$isunknown({rd_valid_i, spad_rd_gnt_i, spad_rd_rsp_i.valid}));
 
   a_rsp_aligned: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_rd_rsp_i.valid == tag_valid_q[SpadRdLatency-1]);
+    spad_rd_rsp_i.valid == (tag_valid_q[SpadRdLatency-1] != '0));
 
   a_gnt_requested: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_rd_gnt_i |-> req_valid_q);
+    (spad_rd_gnt_i & ~slot_valid_q) == '0);
 
-  a_req_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_q && !spad_rd_gnt_i |=> req_valid_q && $stable(req_q) && $stable(req_port_q));
+  a_take_offered: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rd_take_o & ~rd_valid_i) == '0);
 
-  a_req_current: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_q |-> rd_valid_i[req_port_q] && (rd_req_i[req_port_q] == req_q));
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_group_check
+    a_slot_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_valid_q[g] && !spad_rd_gnt_i[g] |=>
+        slot_valid_q[g] && $stable(slot_tag_q[g]) && $stable(slot_row_q[g]));
+  end
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

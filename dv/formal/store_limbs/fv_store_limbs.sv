@@ -18,11 +18,9 @@ module fv_store_limbs
   input st_close_t                close_i,
   input logic      [    JobW-1:0] query_job_i,
   input logic      [AttemptW-1:0] query_attempt_i,
-  input st_bdone_t [AxiPorts-1:0] bdone_i,
-  input logic                     poison_valid_i,
-  input logic      [    EntW-1:0] poison_ent_i,
-  input logic      [        63:0] poison_detail_i,
-  input logic      [ NumJobs-1:0] abort_i
+  input st_bdone_t  [AxiPorts-1:0] bdone_i,
+  input st_poison_t [AxiPorts-1:0] poison_i,
+  input logic       [ NumJobs-1:0] abort_i
 `endif
 );
 
@@ -44,9 +42,7 @@ module fv_store_limbs
   logic      [    JobW-1:0] query_job_i;
   logic      [AttemptW-1:0] query_attempt_i;
   st_bdone_t [AxiPorts-1:0] bdone_i;
-  logic                     poison_valid_i;
-  logic      [    EntW-1:0] poison_ent_i;
-  logic      [        63:0] poison_detail_i;
+  st_poison_t [AxiPorts-1:0] poison_i;
   logic      [ NumJobs-1:0] abort_i;
   int                       cycle;
   int                       busy_writes;
@@ -76,7 +72,7 @@ module fv_store_limbs
   logic                    older;
   logic      [NumJobs-1:0] busy;
   step_tag_t               limb;
-  st_err_t   [ AxiPorts:0] err;
+  st_err_t   [2*AxiPorts-1:0] err;
 
   vz_store_limbs u_limbs (
     .clk_i          (clk_i),
@@ -91,9 +87,7 @@ module fv_store_limbs
     .query_attempt_i(query_attempt_i),
     .older_o        (older),
     .bdone_i        (bdone_i),
-    .poison_valid_i (poison_valid_i),
-    .poison_ent_i   (poison_ent_i),
-    .poison_detail_i(poison_detail_i),
+    .poison_i       (poison_i),
     .abort_i        (abort_i),
     .busy_o         (busy),
     .limb_o         (limb),
@@ -172,9 +166,7 @@ module fv_store_limbs
     query_job_i     = '0;
     query_attempt_i = '0;
     bdone_i         = '0;
-    poison_valid_i  = 1'b0;
-    poison_ent_i    = '0;
-    poison_detail_i = '0;
+    poison_i        = '0;
     abort_i         = '0;
     busy_writes     = 0;
     retired         = 0;
@@ -240,11 +232,13 @@ module fv_store_limbs
         bdone_i[0].ent   = EntW'($urandom);
       end
 
-      poison_valid_i = 1'b0;
-      pick = $urandom_range(NumEnt - 1);
-      if (u_limbs.valid_q[pick] && ($urandom_range(99) < 3)) begin
-        poison_valid_i = 1'b1;
-        poison_ent_i   = EntW'(pick);
+      for (int p = 0; p < AxiPorts; p++) begin
+        poison_i[p] = '0;
+        pick = $urandom_range(NumEnt - 1);
+        if (u_limbs.valid_q[pick] && ($urandom_range(99) < 3)) begin
+          poison_i[p].valid = 1'b1;
+          poison_i[p].ent   = EntW'(pick);
+        end
       end
 
       if ($urandom_range(49) == 0) begin

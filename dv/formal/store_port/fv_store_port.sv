@@ -19,12 +19,11 @@ module fv_store_port
   input logic                                    w_ready_i,
   input axi_b_t                                  b_i,
   input logic                                    b_valid_i,
-  input logic                                    rd_take_i,
-  input logic                                    grp_valid_i,
-  input logic                                    grp_buffer_i,
-  input logic                                    grp_group_i,
-  input logic     [GroupBeats-1:0][AxiDataW-1:0] grp_data_i,
-  input logic     [GroupBeats-1:0]               grp_poison_i,
+  input logic     [SpadGroups-1:0]               rd_take_i,
+  input logic     [SpadGroups-1:0]               land_valid_i,
+  input st_slot_t [SpadGroups-1:0]               land_slot_i,
+  input logic     [SpadGroups-1:0][AxiDataW-1:0] land_data_i,
+  input logic     [SpadGroups-1:0]               land_poison_i,
   input st_trl_t  [    NumAcc-1:0]               trl_i,
   input logic     [  AxiDataW-1:0]               cpl_data_i
 `endif
@@ -50,12 +49,11 @@ module fv_store_port
   logic                                    w_ready_i;
   axi_b_t                                  b_i;
   logic                                    b_valid_i;
-  logic                                    rd_take_i;
-  logic                                    grp_valid_i;
-  logic                                    grp_buffer_i;
-  logic                                    grp_group_i;
-  logic     [GroupBeats-1:0][AxiDataW-1:0] grp_data_i;
-  logic     [GroupBeats-1:0]               grp_poison_i;
+  logic     [SpadGroups-1:0]               rd_take_i;
+  logic     [SpadGroups-1:0]               land_valid_i;
+  st_slot_t [SpadGroups-1:0]               land_slot_i;
+  logic     [SpadGroups-1:0][AxiDataW-1:0] land_data_i;
+  logic     [SpadGroups-1:0]               land_poison_i;
   st_trl_t  [    NumAcc-1:0]               trl_i;
   logic     [  AxiDataW-1:0]               cpl_data_i;
   int                                      cycle;
@@ -90,8 +88,10 @@ module fv_store_port
   logic                 w_valid;
   logic                 b_ready;
   st_bdone_t            bdone;
-  logic                 rd_valid;
-  st_rdreq_t            rd_req;
+  logic      [SpadGroups-1:0] rd_valid;
+  st_rdreq_t [SpadGroups-1:0] rd_req;
+  st_sum_t              sum;
+  st_poison_t           poison;
   logic                 trl_take;
   logic      [AccW-1:0] trl_acc;
   logic                 cpl_take;
@@ -112,14 +112,15 @@ module fv_store_port
     .b_valid_i   (b_valid_i),
     .b_ready_o   (b_ready),
     .bdone_o     (bdone),
-    .rd_valid_o  (rd_valid),
-    .rd_req_o    (rd_req),
-    .rd_take_i   (rd_take_i),
-    .grp_valid_i (grp_valid_i),
-    .grp_buffer_i(grp_buffer_i),
-    .grp_group_i (grp_group_i),
-    .grp_data_i  (grp_data_i),
-    .grp_poison_i(grp_poison_i),
+    .rd_valid_o   (rd_valid),
+    .rd_req_o     (rd_req),
+    .rd_take_i    (rd_take_i),
+    .land_valid_i (land_valid_i),
+    .land_slot_i  (land_slot_i),
+    .land_data_i  (land_data_i),
+    .land_poison_i(land_poison_i),
+    .sum_o        (sum),
+    .poison_o     (poison),
     .trl_i       (trl_i),
     .trl_take_o  (trl_take),
     .trl_acc_o   (trl_acc),
@@ -132,8 +133,8 @@ module fv_store_port
   // Environment state
   // ===========================================================================
 
-  // row groups asked for and not yet returned, by buffer and group
-  logic [       3:0] pending_q;
+  // beats asked for and not yet returned, by group, buffer half and row
+  logic [SpadGroups-1:0][3:0] pending_q;
   // AXI IDs with an accepted AW and no B yet
   logic [NumTrk-1:0] id_out_q;
 
@@ -142,11 +143,13 @@ module fv_store_port
       pending_q <= '0;
       id_out_q  <= '0;
     end else begin
-      if (grp_valid_i) begin
-        pending_q[{grp_buffer_i, grp_group_i}] <= 1'b0;
-      end
-      if (rd_take_i) begin
-        pending_q[{rd_req.buffer, rd_req.group}] <= 1'b1;
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (land_valid_i[g]) begin
+          pending_q[g][land_slot_i[g]] <= 1'b0;
+        end
+        if (rd_take_i[g]) begin
+          pending_q[g][rd_req[g].slot] <= 1'b1;
+        end
       end
       if (b_valid_i && b_ready) begin
         id_out_q[b_i.id] <= 1'b0;
@@ -316,12 +319,11 @@ module fv_store_port
     w_ready_i    = 1'b0;
     b_i          = '0;
     b_valid_i    = 1'b0;
-    rd_take_i    = 1'b0;
-    grp_valid_i  = 1'b0;
-    grp_buffer_i = 1'b0;
-    grp_group_i  = 1'b0;
-    grp_data_i   = '0;
-    grp_poison_i = '0;
+    rd_take_i    = '0;
+    land_valid_i = '0;
+    land_slot_i  = '0;
+    land_data_i  = '0;
+    land_poison_i = '0;
     trl_i        = '0;
     cpl_data_i   = '0;
     fenced_beats = 0;
@@ -353,20 +355,18 @@ module fv_store_port
 
       aw_ready_i  = ($urandom_range(99) < 50);
       w_ready_i   = ($urandom_range(99) < 70);
-      rd_take_i   = rd_valid && ($urandom_range(99) < 60);
-
-      grp_valid_i = 1'b0;
-      if (pending_q != '0 && $urandom_range(99) < 50) begin
-        do begin
-          pick = $urandom_range(3);
-        end while (!pending_q[pick]);
-        grp_valid_i  = 1'b1;
-        grp_buffer_i = pick[1];
-        grp_group_i  = pick[0];
-        for (int m = 0; m < GroupBeats; m++) begin
-          grp_data_i[m] = AxiDataW'({$urandom, $urandom});
+      for (int g = 0; g < SpadGroups; g++) begin
+        rd_take_i[g]    = rd_valid[g] && ($urandom_range(99) < 60);
+        land_valid_i[g] = 1'b0;
+        if (pending_q[g] != '0 && $urandom_range(99) < 50) begin
+          do begin
+            pick = $urandom_range(3);
+          end while (!pending_q[g][pick]);
+          land_valid_i[g]  = 1'b1;
+          land_slot_i[g]   = st_slot_t'(pick);
+          land_data_i[g]   = AxiDataW'({$urandom, $urandom});
+          land_poison_i[g] = ($urandom_range(19) == 0);
         end
-        grp_poison_i = ($urandom_range(9) == 0) ? GroupBeats'($urandom) : '0;
       end
 
       for (int a = 0; a < NumAcc; a++) begin
@@ -429,10 +429,17 @@ module fv_store_port
     !rst_ni || !push_i || (push_data_i.kind != wr_kind_e'(3)));
   f_push_fenced: assume property (@(posedge clk_i) !rst_ni || !push_job || !abort_q[job_sel_i]);
 
-  // read scheduler: takes only offered reads, returns only asked groups
-  f_take_valid: assume property (@(posedge clk_i) !rst_ni || !rd_take_i || rd_valid);
-  f_group_asked: assume property (@(posedge clk_i)
-    !rst_ni || !grp_valid_i || pending_q[{grp_buffer_i, grp_group_i}]);
+  // read scheduler: takes only offered beats, returns only beats asked for
+  logic [SpadGroups-1:0] land_asked;
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      land_asked[g] = !land_valid_i[g] || pending_q[g][land_slot_i[g]];
+    end
+  end
+
+  f_take_valid: assume property (@(posedge clk_i) !rst_ni || ((rd_take_i & ~rd_valid) == '0));
+  f_group_asked: assume property (@(posedge clk_i) !rst_ni || (land_asked == '1));
 
   // Write responses are left free. They only release trackers, so any
   // order, and even a response to an ID not in use, is covered.

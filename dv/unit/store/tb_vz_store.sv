@@ -34,7 +34,7 @@ module tb_vz_store;
   logic                     cpl_ready;
   cpl_rsp_t                 cpl_rsp;
   spad_rd_req_t             spad_req;
-  logic                     spad_gnt;
+  logic    [SpadGroups-1:0] spad_gnt;
   spad_rd_rsp_t             spad_rsp;
   axi_ax_t [Ports-1:0]      aw;
   logic    [Ports-1:0]      aw_valid;
@@ -181,20 +181,34 @@ module tb_vz_store;
   // ===========================================================================
 
   int unsigned grant_pct = 80;
-  bit          grant_roll;
+  bit          ntt_beside = 0;
+  logic [SpadGroups-1:0] grant_roll;
   bit          poison_on = 0;
   int unsigned poison_row = 0;
 
   logic [2:0]                              sp_v;
   logic [NumBanks-1:0]                     sp_en  [3];
   logic [NumBanks-1:0][SpadRowW-1:0]       sp_row [3];
+  logic [NumBanks-1:0]                     gnt_banks;
 
-  assign spad_gnt = spad_req.valid && grant_roll;
+  // Every group of 16 banks is granted on its own. Beside an NTT, its reads
+  // take the even groups and the odd groups in alternate cycles.
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      spad_gnt[g] = spad_req.valid && spad_req.en[g*BeatWords] && grant_roll[g] &&
+                    !(ntt_beside && (g % 2 == int'(cycle % 2)));
+    end
+    for (int bk = 0; bk < NumBanks; bk++) begin
+      gnt_banks[bk] = spad_gnt[bk/BeatWords];
+    end
+  end
 
   always @(posedge clk) begin
-    grant_roll <= ($urandom_range(99) < grant_pct);
-    sp_v       <= {sp_v[1:0], spad_gnt};
-    sp_en[0]   <= spad_req.en;
+    for (int g = 0; g < SpadGroups; g++) begin
+      grant_roll[g] <= ($urandom_range(99) < grant_pct);
+    end
+    sp_v       <= {sp_v[1:0], spad_gnt != '0};
+    sp_en[0]   <= spad_req.en & gnt_banks;
     sp_row[0]  <= spad_req.row;
     sp_en[1]   <= sp_en[0];
     sp_row[1]  <= sp_row[0];
@@ -1088,6 +1102,37 @@ module tb_vz_store;
     check(steady > 3.8, "steady state above 3.8 W beats per cycle");
   endtask
 
+  // the same step beside the read pattern of a running NTT, which leaves
+  // exactly the 64 banks that four W beats per cycle need
+  task automatic t_beside_ntt();
+    tb_step_t s;
+    real      rate;
+    real      steady;
+    aw_pct     = 100;
+    w_pct      = 100;
+    grant_pct  = 100;
+    b_lat      = 20;
+    ntt_beside = 1;
+    s = default_step(25);
+    s.log_n    = 13;
+    s.limbs    = 4;
+    s.mem_incr = 33;
+    s.reg_incr = 32;
+    s.slots    = 4;
+    s.page     = 210;
+    repeat (50) @(posedge clk);
+    w_beats = 0;
+    w_total = 4 * (32 * 16 + 1);
+    run_good(s, "step beside NTT reads");
+    rate   = real'(w_beats) / real'(w_last - w_first + 1);
+    steady = real'(w_total / 2) / real'(w_three - w_quarter);
+    $display("beside NTT reads: %0d W beats in %0d cycles, %.2f beats per cycle, %.2f in the middle half",
+             w_beats, w_last - w_first + 1, rate, steady);
+    check(rate > 3.5, "beside NTT reads, whole step above 3.5 W beats per cycle");
+    check(steady > 3.8, "beside NTT reads, steady state above 3.8 W beats per cycle");
+    ntt_beside = 0;
+  endtask
+
   task automatic t_reset();
     tb_step_t s;
     s = default_step(26);
@@ -1136,6 +1181,7 @@ module tb_vz_store;
     t_completion();
     t_concurrent();
     t_throughput();
+    t_beside_ntt();
     t_reset();
 
     // heavy backpressure and a slow scratchpad
