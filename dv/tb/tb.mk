@@ -16,7 +16,7 @@ TB_SRCS   := $(TB_DIR)/vz_tb_pkg.sv \
 TB_RTL    := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f)
 MODEL_DIR := dv/model
 
-.PHONY: test-top tb-build model-selftest
+.PHONY: test-top tb-build tb-build-full perf-ntt24 model-selftest
 
 # ---------------------------------------------------------------------------
 # Testbench build, once for every case
@@ -30,6 +30,21 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL)
 	  -f $(RTL_F) $(TB_SRCS) > $(TB_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
+# the same testbench with the full 16 MiB scratchpad, for the resident-limb
+# cases that need it
+TBF_BUILD := $(BUILD)/top_full
+TBF_OBJ   := $(TBF_BUILD)/obj
+TBF_BIN   := $(TBF_OBJ)/Vtb_vz_top
+TBF_LIST  := dv/tests/cases/perf_ntt24.list
+
+tb-build-full: $(TBF_BIN)
+
+$(TBF_BIN): $(TB_SRCS) $(TB_RTL)
+	@mkdir -p $(TBF_OBJ)
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_vz_top -Mdir $(TBF_OBJ) -o Vtb_vz_top \
+	  -DVZ_TB_FULL_SPAD -f $(RTL_F) $(TB_SRCS) > $(TBF_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TBF_BUILD)/build.log; exit 1; }
+
 # ---------------------------------------------------------------------------
 # Cases: model files into $(TB_BUILD)/<case>/, then one simulation each
 # ---------------------------------------------------------------------------
@@ -39,6 +54,15 @@ test-top: $(TB_BIN)
 	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
 	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/results.txt; \
 	$(TB_DIR)/report.sh $(TB_BUILD)/results.txt $(TB_LIST) $(TB_KNOWN)
+
+# 24 resident limbs at 2^16, alone and beside another job's transfers; too
+# long for CI, so outside test-top
+perf-ntt24: $(TBF_BIN)
+	@grep -v '^\s*\(#\|$$\)' $(TBF_LIST) \
+	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
+	    $(TB_DIR)/run_case.sh $(TBF_BIN) $(TBF_BUILD) > $(TBF_BUILD)/results.txt; \
+	$(TB_DIR)/report.sh $(TBF_BUILD)/results.txt $(TBF_LIST) $(TB_KNOWN)
+	@grep -h '^\[[0-9]*\] \(RATE\|WAIT\)' $(TBF_BUILD)/*/sim.log
 
 # ---------------------------------------------------------------------------
 # Reference-model self-tests

@@ -38,7 +38,7 @@ module tb_vz_top;
   // ===========================================================================
 
   vz_top #(
-    .Cfg       (VzSimCfg),
+    .Cfg       (TbCfg),
     .apb_req_t (apb_req_t),
     .apb_rsp_t (apb_rsp_t),
     .axi_req_t (axi_req_t),
@@ -115,6 +115,49 @@ module tb_vz_top;
         release dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[3];
         release dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[4];
       end
+    end
+  end
+
+  // ===========================================================================
+  // NTT window and transfer beat waits
+  // ===========================================================================
+
+  // A transfer beat waits while it is presented in its group and not
+  // granted, except in cycles that block the whole side.
+  int unsigned store_wait[SpadGroups];
+  int unsigned load_wait [SpadGroups];
+
+  always @(posedge clk) begin
+    bit in_window;
+    bit rd_block;
+    bit wr_block;
+    if (ntt_armed && (dut.spad_rd_gnt[0] || dut.spad_wr_gnt[0])) begin
+      if (!ntt_seen) begin
+        ntt_seen     = 1'b1;
+        ntt_first    = cycle;
+        ntt_rd_first = watches[ntt_watch].rd_beats;
+        ntt_wr_first = watches[ntt_watch].wr_beats;
+      end
+      ntt_last    = cycle;
+      ntt_rd_last = watches[ntt_watch].rd_beats;
+      ntt_wr_last = watches[ntt_watch].wr_beats;
+    end
+    in_window = ntt_armed && ntt_seen;
+    rd_block  = !dut.u_spad.clear_done_q || dut.u_spad.scrub_rd_force;
+    wr_block  = !dut.u_spad.clear_done_q;
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (dut.store_rd_req.valid && dut.store_rd_req.en[g*BeatWords] && !dut.store_rd_gnt[g]) begin
+        if (!rd_block) store_wait[g]++;
+      end else begin
+        store_wait[g] = 0;
+      end
+      if (dut.load_wr_req.valid && dut.load_wr_req.en[g*BeatWords] && !dut.load_wr_gnt[g]) begin
+        if (!wr_block) load_wait[g]++;
+      end else begin
+        load_wait[g] = 0;
+      end
+      if (in_window && store_wait[g] > max_store_wait) max_store_wait = store_wait[g];
+      if (in_window && load_wait[g] > max_load_wait) max_load_wait = load_wait[g];
     end
   end
 

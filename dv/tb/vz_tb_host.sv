@@ -317,6 +317,38 @@ module vz_tb_host
     end
   endfunction
 
+  function automatic void show_waits();
+    $display("[%0d] WAIT longest transfer beat wait in the NTT window: store read %0d, load write %0d cycles",
+             cycle, max_store_wait, max_load_wait);
+  endfunction
+
+  // butterflies per cycle over the NTT window, with the traffic of the watch
+  // beside it and the longest transfer beat waits
+  function automatic void check_ntt_rate(longint unsigned work, int unsigned min_pct);
+    longint unsigned span;
+    real             rate;
+    real             load_rate;
+    real             store_rate;
+    if (!ntt_seen) begin
+      fail("NTT rate without an NTT grant after ntt_arm");
+      return;
+    end
+    span       = ntt_last - ntt_first + 1;
+    rate       = real'(work) / real'(span);
+    load_rate  = 64.0 * real'(ntt_rd_last - ntt_rd_first) / real'(span);
+    store_rate = 64.0 * real'(ntt_wr_last - ntt_wr_first) / real'(span);
+    $display("[%0d] RATE NTT: %0d butterflies in %0d cycles, %0.2f per cycle, %0.1f%% of 64 (target %0d%%)",
+             cycle, work, span, rate, 100.0 * rate / 64.0, min_pct);
+    $display("[%0d] RATE beside the NTT (watch %0d): load %0.1f B/cycle, store %0.1f B/cycle",
+             cycle, ntt_watch, load_rate, store_rate);
+    show_waits();
+    if (100.0 * rate < 64.0 * real'(min_pct)) begin
+      fail($sformatf("NTT rate %0.1f%% of 64 butterflies per cycle, below %0d%%", 100.0 * rate / 64.0,
+                     min_pct));
+    end
+    ntt_armed = 1'b0;
+  endfunction
+
   // no new AR or AW of the job later than the bound after its error, and
   // no W beat with data presented after that
   function automatic void check_abort(int unsigned index);
@@ -451,6 +483,30 @@ module vz_tb_host
       "timeout": begin
         void'($sscanf(line, "%s %h", cmd, a));
         timeout_cycles = a;
+      end
+      "spad_rows": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (a != 64'(TbCfg.SpadRows)) begin
+          fail($sformatf("case needs %0d scratchpad rows, the testbench was built with %0d", a,
+                         TbCfg.SpadRows));
+          test_done = 1'b1;
+        end
+      end
+      "ntt_arm": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        ntt_armed      = 1'b1;
+        ntt_seen       = 1'b0;
+        ntt_watch      = int'(a);
+        max_store_wait = 0;
+        max_load_wait  = 0;
+      end
+      "ntt_rate": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        check_ntt_rate(a, int'(b));
+      end
+      "ntt_waits": begin
+        show_waits();
+        ntt_armed = 1'b0;
       end
       "rlat": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));

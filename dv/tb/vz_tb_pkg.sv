@@ -10,6 +10,13 @@ package vz_tb_pkg;
   // Types
   // ===========================================================================
 
+  // the full 16 MiB scratchpad for cases that need it, else the reduced one
+`ifdef VZ_TB_FULL_SPAD
+  localparam vz_cfg_t TbCfg = VzDefaultCfg;
+`else
+  localparam vz_cfg_t TbCfg = VzSimCfg;
+`endif
+
   localparam int unsigned BeatAddrW = AxiAddrW - 6;
   localparam int unsigned FaultW    = 5 * WordW;
   localparam int unsigned MaxShown  = 40;
@@ -173,6 +180,20 @@ package vz_tb_pkg;
   longint unsigned bfly_changes = 0;
   bit              test_done = 1'b0;
   bit              powered = 1'b0;
+
+  // NTT window: from its first scratchpad grant after ntt_arm to its last,
+  // with the traffic of one watch and the longest transfer beat waits in it
+  bit              ntt_armed = 1'b0;
+  bit              ntt_seen = 1'b0;
+  int unsigned     ntt_watch = 0;
+  longint unsigned ntt_first = 0;
+  longint unsigned ntt_last = 0;
+  longint unsigned ntt_rd_first = 0;
+  longint unsigned ntt_wr_first = 0;
+  longint unsigned ntt_rd_last = 0;
+  longint unsigned ntt_wr_last = 0;
+  int unsigned     max_store_wait = 0;
+  int unsigned     max_load_wait = 0;
 
   function automatic void fail(string msg);
     errors++;

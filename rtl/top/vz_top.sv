@@ -23,12 +23,11 @@ module vz_top
   output logic                         irq_o
 );
 
-  localparam int unsigned NumRdClients = 2;
-  localparam int unsigned NumWrClients = 2;
-  localparam int unsigned RdStore      = 0;
-  localparam int unsigned RdNtt        = 1;
-  localparam int unsigned WrLoad       = 0;
-  localparam int unsigned WrNtt        = 1;
+  // compute clients of the scratchpad: NTT, VMU, AUT, BCU
+  localparam int unsigned NumCompute   = 4;
+  localparam int unsigned SpadNtt      = 0;
+  localparam int unsigned SpadVmu      = 1;
+  localparam int unsigned XferWaitBound = 16;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
                                                         (1 << ExecNtt));
 
@@ -92,11 +91,16 @@ module vz_top
   seed_ded_t                     seed_ded;
 
   // scratchpad clients
-  spad_rd_req_t [NumRdClients-1:0] spad_rd_req;
-  logic         [NumRdClients-1:0] spad_rd_gnt;
-  spad_rd_rsp_t [NumRdClients-1:0] spad_rd_rsp;
-  spad_wr_req_t [NumWrClients-1:0] spad_wr_req;
-  logic         [NumWrClients-1:0] spad_wr_gnt;
+  spad_rd_req_t [NumCompute-1:0]   spad_rd_req;
+  logic         [NumCompute-1:0]   spad_rd_gnt;
+  spad_rd_rsp_t [NumCompute-1:0]   spad_rd_rsp;
+  spad_wr_req_t [NumCompute-1:0]   spad_wr_req;
+  logic         [NumCompute-1:0]   spad_wr_gnt;
+  spad_rd_req_t                    store_rd_req;
+  logic         [SpadGroups-1:0]   store_rd_gnt;
+  spad_rd_rsp_t                    store_rd_rsp;
+  spad_wr_req_t                    load_wr_req;
+  logic         [SpadGroups-1:0]   load_wr_gnt;
   logic                            spad_clear_done;
 
   // AXI channels
@@ -151,6 +155,12 @@ module vz_top
   assign err_event[ErrVmu] = '0;
   assign err_event[ErrAut] = '0;
   assign err_event[ErrBcu] = '0;
+
+  // their scratchpad ports, compute clients like the NTT
+  for (genvar c = SpadVmu; c < NumCompute; c++) begin : g_absent_spad
+    assign spad_rd_req[c] = '0;
+    assign spad_wr_req[c] = '0;
+  end
 
   // ===========================================================================
   // Command processor
@@ -224,8 +234,8 @@ module vz_top
     .desc_req_i       (desc_req),
     .desc_req_ready_o (desc_req_ready),
     .desc_beat_o      (desc_beat),
-    .spad_wr_req_o    (spad_wr_req[WrLoad]),
-    .spad_wr_gnt_i    (spad_wr_gnt[WrLoad]),
+    .spad_wr_req_o    (load_wr_req),
+    .spad_wr_gnt_i    (load_wr_gnt),
     .ar_o             (ar),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
@@ -257,9 +267,9 @@ module vz_top
     .cpl_req_i       (cpl_req),
     .cpl_req_ready_o (cpl_req_ready),
     .cpl_rsp_o       (cpl_rsp),
-    .spad_rd_req_o   (spad_rd_req[RdStore]),
-    .spad_rd_gnt_i   (spad_rd_gnt[RdStore]),
-    .spad_rd_rsp_i   (spad_rd_rsp[RdStore]),
+    .spad_rd_req_o   (store_rd_req),
+    .spad_rd_gnt_i   (store_rd_gnt),
+    .spad_rd_rsp_i   (store_rd_rsp),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -276,21 +286,27 @@ module vz_top
   // ===========================================================================
 
   vz_spad #(
-    .Cfg          (Cfg),
-    .NumRdClients (NumRdClients),
-    .NumWrClients (NumWrClients)
+    .Cfg           (Cfg),
+    .NumRdCompute  (NumCompute),
+    .NumWrCompute  (NumCompute),
+    .XferWaitBound (XferWaitBound)
   ) u_spad (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .regs_i       (regs),
-    .rd_req_i     (spad_rd_req),
-    .rd_gnt_o     (spad_rd_gnt),
-    .rd_rsp_o     (spad_rd_rsp),
-    .wr_req_i     (spad_wr_req),
-    .wr_gnt_o     (spad_wr_gnt),
-    .clear_done_o (spad_clear_done),
-    .ecc_corr_o   (ecc_corr[EccSpad]),
-    .err_event_o  (err_event[ErrSpad])
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .regs_i        (regs),
+    .rd_req_i      (spad_rd_req),
+    .rd_gnt_o      (spad_rd_gnt),
+    .rd_rsp_o      (spad_rd_rsp),
+    .wr_req_i      (spad_wr_req),
+    .wr_gnt_o      (spad_wr_gnt),
+    .xfer_rd_req_i (store_rd_req),
+    .xfer_rd_gnt_o (store_rd_gnt),
+    .xfer_rd_rsp_o (store_rd_rsp),
+    .xfer_wr_req_i (load_wr_req),
+    .xfer_wr_gnt_o (load_wr_gnt),
+    .clear_done_o  (spad_clear_done),
+    .ecc_corr_o    (ecc_corr[EccSpad]),
+    .err_event_o   (err_event[ErrSpad])
   );
 
   // ===========================================================================
@@ -316,11 +332,11 @@ module vz_top
     .seed_wr_i     (seed_wr),
     .seed_ded_o    (seed_ded),
     .ecc_corr_o    (ecc_corr[EccSeed]),
-    .spad_rd_req_o (spad_rd_req[RdNtt]),
-    .spad_rd_gnt_i (spad_rd_gnt[RdNtt]),
-    .spad_rd_rsp_i (spad_rd_rsp[RdNtt]),
-    .spad_wr_req_o (spad_wr_req[WrNtt]),
-    .spad_wr_gnt_i (spad_wr_gnt[WrNtt])
+    .spad_rd_req_o (spad_rd_req[SpadNtt]),
+    .spad_rd_gnt_i (spad_rd_gnt[SpadNtt]),
+    .spad_rd_rsp_i (spad_rd_rsp[SpadNtt]),
+    .spad_wr_req_o (spad_wr_req[SpadNtt]),
+    .spad_wr_gnt_i (spad_wr_gnt[SpadNtt])
   );
 
   // ===========================================================================

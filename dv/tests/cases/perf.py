@@ -1,5 +1,5 @@
 # =============================================================================
-# perf.py : NTT throughput beside transfers of another job
+# perf.py : NTT throughput alone and beside transfers of another job
 # =============================================================================
 
 from vzmodel import Case
@@ -103,9 +103,11 @@ def rate_program(dst, need_reads, held):
         script.add("wait_aw", dst.addr)
         script.add("idle", 100)
         script.add("watch_snap", OTHER_WATCH)
+        script.add("ntt_arm", OTHER_WATCH)
         script.add("doorbell", NTT_QUEUE, 3, 2)
         script.add("span", 2, NTT_QUEUE, 2, ring + 2 * spec.BURST_BYTES)
         script.add("watch_show", OTHER_WATCH, 1 if need_reads else 0)
+        script.add("ntt_waits")
         script.rd(spec.queue_reg(OTHER_QUEUE, spec.Q_CR_TAIL), 0, 0xFFFF)
         script.add("rate", 1, 2, MIN_PERCENT, butterflies())
         emit.finish(script, case, out)
@@ -120,7 +122,126 @@ def other_ranges(queue):
     return base, base + record[14] * 1024
 
 
+# -----------------------------------------------------------------------------
+# Resident limbs at 2^16
+# -----------------------------------------------------------------------------
+
+BIG_LOG_N = 16
+BIG_LIMBS = 24
+BIG_QUEUE = 0
+SIDE_QUEUE = 1
+SIDE_WATCH = 0
+# the other job's LOAD and STORE pairs: limbs per slot group, pairs per job
+SIDE_GROUP = 8
+SIDE_PAIRS = 7
+
+
+def resident_job(queue, src, back, spectrum=None):
+    """LOAD of every limb, forward NTT in place, inverse NTT in place and
+    STORE of the result. With a spectrum, the forward result is stored too,
+    chained limb by limb. Without one, the last STORE waits for the whole
+    inverse step, so no STORE of this job holds the store engine while the
+    transforms run beside the other job."""
+    count = src.count
+    sets = [back] + ([spectrum] if spectrum else [])
+    job = queue.job(log_n=src.log_n, region_slots=2 * count, window=Case.window_of(*sets),
+                    wdog_budget=1 << 24)
+    load = job.load(src, slot=0)
+    forward = job.ntt(count, src.mods[0], 0, 0, count, producer=load)
+    if spectrum:
+        stored = job.store(spectrum, slot=0, producer=forward)
+        inverse = job.ntt(count, src.mods[0], 0, 0, count, inverse=True, producer=stored)
+        job.store(back, slot=0, producer=inverse)
+    else:
+        inverse = job.ntt(count, src.mods[0], 0, 0, count, inverse=True, producer=forward)
+        job.store(back, slot=0, producer=inverse, sync_whole=True)
+    return job
+
+
+def resident_butterflies(log_n, count):
+    return 2 * count * (1 << (log_n - 1)) * log_n
+
+
+def resident_program(src, side_jobs, side_dst):
+    """Host program: the other queue's jobs first, once its STORE runs the
+    resident job, then the NTT rate over the window of its transforms."""
+
+    def program(script, case, out):
+        ring = case.queues[BIG_QUEUE].dr_base
+        emit.setup(script, case)
+        if side_jobs:
+            side = case.queues[SIDE_QUEUE]
+            script.add("watch", SIDE_WATCH, *other_ranges(side), side_dst.addr, side_dst.end)
+            script.comment("the other job's LOADs and STOREs")
+            script.add("doorbell", SIDE_QUEUE, side_jobs, 1)
+            script.add("wait_aw", side_dst.addr)
+        script.comment("%d resident limbs at 2^%d" % (src.count, src.log_n))
+        script.add("ntt_arm", SIDE_WATCH)
+        script.add("doorbell", BIG_QUEUE, 1, 0)
+        script.add("span", 0, BIG_QUEUE, 0, ring)
+        script.add("ntt_rate", resident_butterflies(src.log_n, src.count), MIN_PERCENT)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def build_resident(variant, seed):
+    full = variant.startswith("ntt24")
+    count = BIG_LIMBS if full else 2
+    case = Case("perf:%s" % variant, seed,
+                spad_rows=spec.FULL_SPAD_ROWS if full else spec.SIM_SPAD_ROWS)
+    for index, q in enumerate(ntt_primes(BIG_LOG_N, count)):
+        case.modulus(index, q)
+    case.backpressure = (0, 0, 0, 0, 0)
+    case.read_latency = (20, 80)
+    case.write_latency = (10, 40)
+    case.idle_wait = 20000
+
+    mods = list(range(count))
+    src = case.limbs(BIG_LOG_N, mods)
+    spectrum = None if variant == "ntt24_load_store" else case.out_limbs(BIG_LOG_N, mods)
+    back = case.out_limbs(BIG_LOG_N, mods)
+    resident_job(case.queue(BIG_QUEUE, dr_size_log=1, cr_size_log=1), src, back, spectrum)
+    case.notes.append("the last STORE area must equal the input limbs")
+
+    side_jobs = 0
+    side_dst = None
+    if variant == "ntt24_load_store":
+        # DR-14: another job's LOAD and STORE beside the transforms, in the
+        # quarter of the scratchpad the resident job leaves
+        side_jobs = 6
+        side_mods = [index % count for index in range(SIDE_GROUP)]
+        side_src = case.limbs(BIG_LOG_N, side_mods)
+        side_dst = case.out_limbs(BIG_LOG_N, side_mods)
+        side = case.queue(SIDE_QUEUE, dr_size_log=3, cr_size_log=3)
+        for _ in range(side_jobs):
+            side_job(side, side_src, side_dst)
+        case.timeout = 3_000_000
+    elif variant not in ("ntt24", "ntt16"):
+        raise ValueError("unknown variant %s" % variant)
+    else:
+        case.timeout = 1_500_000 if full else 200_000
+    case.program = resident_program(src, side_jobs, side_dst)
+    return case
+
+
+def side_job(queue, src, dst):
+    """LOAD and chained STORE pairs on two alternating slot groups."""
+    # one job at a time, so the resident job finds its region free
+    job = queue.job(log_n=src.log_n, region_slots=2 * SIDE_GROUP, window=Case.window_of(dst),
+                    wait_prev=bool(queue.jobs))
+    stores = []
+    for pair in range(SIDE_PAIRS):
+        slot = (pair % 2) * SIDE_GROUP
+        earlier = stores[pair - 2] if pair >= 2 else None
+        load = job.load(src, slot=slot, producer=earlier, sync_whole=earlier is not None)
+        stores.append(job.store(dst, slot=slot, producer=load))
+    return job
+
+
 def build(variant, seed):
+    if variant.startswith("ntt24") or variant == "ntt16":
+        return build_resident(variant, seed)
     case = Case("perf:%s" % variant, seed)
     for index, q in enumerate(ntt_primes(LOG_N, GROUP)):
         case.modulus(index, q)
