@@ -42,8 +42,9 @@ list of the README.
        LOAD or STORE of another job.
      - Two constant-geometry stages per pass at 64 reads and 64 writes per
        cycle.
-     - ``make test-top`` (perf:ntt_load_store), failing: the NTT keeps 53%
-       of its solo rate beside another job's LOAD and STORE (known issue)
+     - ``make test-top`` (perf:ntt_load_store, a 2^13 NTT beside another
+       job's LOAD and STORE), ``make perf-ntt24`` (perf:ntt24_load_store,
+       24 resident limbs at 2^16 beside another job's LOAD and STORE)
    * - DR-3
      - high
      - Full-row VMU writes in the key inner product blocked load beats and
@@ -183,8 +184,67 @@ Each held for the plan, and each is now settled in the specification.
      - medium
      - A STORE reading aligned 64-word half rows always shared 32 banks with
        the forward NTT's reads and halved its rate.
-     - The store engine reads a row as two groups of four 16-word beats split
-       by bank bit 4, which run beside the NTT's groups without conflict.
-     - ``make test-spad`` (grant rates beside the NTT pattern) passes;
-       ``make test-top`` (perf:ntt_store) fails: the NTT keeps 65% of its
-       solo rate beside another job's STORE (known issue)
+     - The store engine reads single 16-word beats, each in a group of 16
+       banks that no compute request uses in that cycle.
+     - ``make test-spad`` (transfer beats beside the NTT patterns),
+       ``make test-store`` (W rate beside the NTT's reads), ``make test-top``
+       (perf:ntt_store, a 2^13 NTT beside another job's STOREs)
+
+Review of the revised scratchpad arbitration
+============================================
+
+Whole-request rotating arbitration let the NTT keep only 53% of its rate
+beside another job's LOAD and STORE, so the architecture was changed to
+grant compute units first and let the load and store engines take free
+banks beat by beat. A reviewer who took no part in the change worked cases
+through it, and each finding below was fixed in the architecture.
+
+.. list-table:: Arbitration review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-14
+     - high
+     - Beside a 2^16 NTT, whose writes take two whole quarters, a load
+       write client choosing among the oldest two beats per port landed
+       about 78% of beats, and an aging bound of three cycles would have
+       preempted the NTT.
+     - The load write client writes any buffered beat whose banks are free,
+       and requests that do not fill a side never yield.
+     - ``make perf-ntt24`` (perf:ntt24_load_store: NTT rate, load rate,
+       store rate and longest beat wait printed), ``make test-load`` (read
+       ports busy beside the NTT's write pattern)
+   * - DR-15
+     - medium
+     - In the key inner product with one digit the VMU's result rows and
+       the load beats fill the write side exactly, and a choice among the
+       oldest beats accepts about 75% of R beats.
+     - The same choice among all buffered beats.
+     - pending: vector unit not built
+   * - DR-16
+     - high
+     - A long two-operand VMU step holds every read bank, so another
+       queue's STORE makes no progress and its watchdog expires.
+     - Full-side requests yield one cycle in eight to waiting transfer
+       beats, and the specification states the smallest watchdog budget for
+       one limb at that share.
+     - pending: vector and automorphism units not built (STORE beside a
+       long two-operand VMU step and beside an AUT step at the minimum
+       budget); the yield is covered by ``make test-spad`` (full-side
+       phases) and ``make formal`` (spad_arb share property)
+   * - DR-17
+     - high
+     - A client write to the scrub row in the RAM cycle of the scrub read
+       was overwritten by the corrected old word.
+     - Write-back skips every bank written in or after the scrub read's RAM
+       cycle, writes granted and still in the pipeline included, and the
+       RAM wrappers return the old word on a read and write of one address.
+     - ``make test-spad`` (single error in the scrub row with a compute or
+       transfer write granted from one cycle before to three cycles after
+       the scrub read)
+

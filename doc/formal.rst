@@ -53,9 +53,9 @@ The units proved and the sizes used are listed below.
      - Size
    * - ``vz_fifo``
      - Depth 1, 2 and 3, 4-bit data.
-   * - ``vz_spad_arb``
-     - 2, 3 and 4 clients with the full 128-bank enable masks, every mask
-       free.
+   * - ``vz_spad_side`` (with ``vz_spad_arb``)
+     - 2, 3 and 4 compute clients with the full 128-bank enable masks and a
+       transfer client with its eight 16-bank groups, every mask free.
    * - ``vz_agu``
      - IndexW 8 (BaseW 16, Shift 4) and IndexW 32 (BaseW 48, Shift 10),
        every RC_BITS value up to IndexW.
@@ -112,20 +112,37 @@ together.
      - pass
      - (F1)
    * - A1
-     - Arbiter: no two granted clients share a bank.
+     - Arbiter: no two granted compute clients share a bank, and no granted
+       transfer group holds a bank of a granted compute request.
      - abc pdr
      - unbounded
      - pass
-     - 1 to 2 s per size
+     - 2 to 9 s per size
    * - A2
-     - Arbiter: a grant goes only to a valid request, and none while blocked.
+     - Arbiter: a grant goes only to a valid request or a presented group,
+       and none while blocked.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A3
-     - Arbiter: a request held valid is granted within NumClients + 2 cycles
-       that are not blocked. With 3 clients it is granted within 3.
+     - Arbiter: a compute request held valid is granted within NumClients +
+       2 cycles that are neither blocked nor yielded to a transfer beat. With
+       3 clients it is granted within 3.
+     - abc pdr
+     - unbounded
+     - pass
+     - (A1)
+   * - A4
+     - Arbiter: a compute request that does not fill the side is refused
+       only while blocked or for another compute grant on one of its banks.
+     - abc pdr
+     - unbounded
+     - pass
+     - (A1)
+   * - A5
+     - Arbiter: a transfer beat loses at most seven cycles in a row to
+       full-side requests.
      - abc pdr
      - unbounded
      - pass
@@ -239,7 +256,8 @@ The simulation runs of the concurrent SVA are listed below, each 20,000 or
      - Depth 1 and 3
      - pass
    * - ``spad_arb_n3``
-     - 3 clients, 3 banks per request out of 8
+     - 3 compute clients, full sides one request in six, else 3 banks in two
+       groups; transfer beats in random groups
      - pass
    * - ``agu_i8``, ``agu_i32``
      - IndexW 8 and 32
@@ -268,9 +286,11 @@ the interface specification or of the unit's port contract.
      - Assumptions
    * - ``vz_fifo``
      - None.
-   * - ``vz_spad_arb``
-     - An ungranted request stays valid. Its banks may change. The block
-       input is free, and blocked cycles are not counted by A3.
+   * - ``vz_spad_side``
+     - An ungranted compute request stays valid. Its banks may change. A
+       transfer beat covers whole groups and stays presented until granted.
+       The block input is free, and blocked cycles are not counted by A3.
+       Cycles in which a full-side request yields are not counted by A3.
    * - ``vz_agu``
      - No load and advance in one cycle, a legal mode, modulo operands below
        the modulo length, RC_BITS at most IndexW.
@@ -280,7 +300,7 @@ the interface specification or of the unit's port contract.
        300 writes outstanding per limb (a limb has at most 257 bursts).
    * - ``vz_store_port``
      - Pushes only into a ready port with a legal kind, and none for a job
-       whose registered mask is high, as the issue stage does. Row groups are
+       whose registered mask is high, as the issue stage does. Beats are
        taken only when offered and return only when asked, in any order and
        delay. Write responses are free, with any ID, which covers every
        order. The mask reaches the port through the store engine's register.

@@ -837,8 +837,11 @@ conflict-free.
 Corrected single errors are counted in ECC_CORR and cost nothing. A double
 error read by a unit is an uncorrected error of the job (cause SPAD_DED).
 With SCRUB_EN set, the scrubber reads one row in a forced slot every
-SCRUB_INTERVAL cycles, and in idle cycles, and writes corrected words back to
-banks no client wrote since the scrub read. A double error found by scrub
+SCRUB_INTERVAL cycles, and in idle cycles, and writes corrected words back
+only to banks that no client wrote in or after the RAM cycle of the scrub
+read, writes granted and still in the write pipeline included. A read and a
+write of one address in the same RAM cycle return the old word, so a client
+word written in that cycle is never replaced by the corrected old one. A double error found by scrub
 pushes a fault record without a job (cause SCRUB_DED) with DETAIL bits
 21:7 holding the row and bits 6:0 the bank. Such a word is not rewritten, so
 it is reported again on every scrub pass until software or a job writes it.
@@ -1103,8 +1106,10 @@ resource.
    * - QUEUE_FAILED cleared while a WAIT_PREV job waits
      - the bit is sampled when the job's predecessors have all retired
    * - scratchpad clients on one bank in one cycle
-     - whole requests are granted in rotating priority; an ungranted
-       request waits, and every client is served within a bounded time
+     - compute requests are granted first, whole, in rotating priority; a
+       transfer beat takes its group when no granted compute request uses
+       it; full-side requests yield one cycle in eight to waiting beats
+       (section `Scratchpad clients`_)
    * - error events of several units in one cycle
      - all are taken; the one from the lowest unit number is the cause
        reported
@@ -1151,19 +1156,104 @@ Lookups may be issued every cycle.
 Scratchpad clients
 ------------------
 
-A client presents ``spad_rd_req_t`` or ``spad_wr_req_t`` with ``valid``, a
+Each side of the scratchpad (reads and writes) has an arbiter with two
+kinds of clients. Compute clients present whole requests, and the transfer
+client presents 16-word beats, each of which fills the 16 banks of one group
+(bank bits 6:4) after the skew. The clients are listed below.
+
+.. list-table:: Scratchpad clients
+   :header-rows: 1
+
+   * - Client
+     - Read side
+     - Write side
+     - Grant
+   * - NTT, VMU, AUT, BCU (compute clients 0 to 3)
+     - request
+     - request
+     - ``rd_gnt``, ``wr_gnt``, one bit per request
+   * - store engine
+     - transfer beats
+     - none
+     - ``xfer_rd_gnt``, one bit per group
+   * - load engine
+     - none
+     - transfer beats
+     - ``xfer_wr_gnt``, one bit per group
+   * - scrubber
+     - forced or idle slot
+     - write-back, last compute client
+     - internal
+
+A request is ``spad_rd_req_t`` or ``spad_wr_req_t`` with ``valid``, a
 per-bank enable, a physical row per bank and, for writes, a data word per
 bank. Rows and banks are computed with ``vz_skew_bank`` and ``vz_spad_row``
-from the region-relative address. The grant comes in the same cycle,
-combinationally from the requests, and covers the whole request; a client
-keeps an ungranted request presented or replaces it. Read data returns in
-``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3) cycles after the grant, per
-bank, with ``poison`` set on a double error. A read granted at least
-``SpadWrToRd`` (2) cycles after the grant of a write to the same word returns
-the written data. The request valid must not depend on the grant. Data on
-banks that the request did not enable is unspecified, and poison is set only
-on enabled banks. A request held valid is granted within NumClients+2
-cycles.
+from the region-relative address. A transfer client enables the 16 banks of
+every group it presents, with one row per group. Grants come in the same
+cycle, combinationally from the requests. The valid of a request must not
+depend on the grant.
+
+Arbitration runs in three steps in every cycle.
+
+1. Compute requests are granted in rotating priority (least recently granted
+   first). A request is granted whole when no granted request ranked above
+   it shares a bank.
+2. A transfer beat is granted when no granted compute request, the scrub
+   write-back included, uses any bank of its group.
+3. A compute request that enables all 128 banks of its side yields that side
+   in any cycle in which a transfer beat on the side has lost seven cycles
+   in a row to such full-side requests. Full-side forms (the AUT, the one-
+   and two-operand VMU forms, multiply-accumulate from slots) therefore
+   leave the transfers one cycle in every eight, in which the transfers can
+   take all eight groups. A request that does not fill its side never
+   yields, so the NTT, whose requests cover 64 banks, never loses a cycle to
+   a transfer.
+
+A forced scrub slot blocks the read side for one cycle, and the clear sweep
+blocks both sides. A compute client keeps an ungranted request presented or
+replaces it, and a request held valid is granted within NumClients+2 cycles
+that are neither blocked nor yielded. A transfer client keeps a beat
+presented until it is granted. The load engine's write client chooses, for
+every group with room, the oldest beat held in any of its four skid buffers,
+at most two per port in a cycle, so the beats of a limb land in any order.
+The store engine reads the beats of its two open bursts per port in any
+order and sends W beats in burst order.
+
+Beside the NTT both transfer clients move 64 words per cycle. The longest
+wait of a transfer beat, from the cycle it is first presented to its grant
+and not counting blocked cycles, is listed below. The scratchpad asserts a
+wait of at most 16 cycles for every mix of compute clients in the build.
+
+.. list-table:: Longest wait of a transfer beat
+   :header-rows: 1
+
+   * - Beside
+     - Store read beat
+     - Load write beat
+   * - NTT
+     - 2 cycles (4 in the single-stage pass of an odd log N)
+     - 2 cycles
+   * - full-side form (AUT, VMU)
+     - 7 cycles
+     - 7 cycles
+   * - BCU
+     - set by its request pattern, which does not fill a side
+     - set by its request pattern
+
+At the share of one cycle in eight a transfer moves 128 words every eight
+cycles, so a LOAD or STORE limb of N words beside a full-side form takes N/16
+cycles of scratchpad access. The smallest watchdog budget that covers one
+such limb is N/16 + L + 256 cycles, where L is the longest memory latency
+(AR to the last R beat of a burst, or the last W beat to B). At N = 2^16 and
+L = 200 it is 4,552 cycles.
+
+Compute read data returns in ``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3)
+cycles after the grant, per bank, with ``poison`` set on a double error.
+Transfer read data returns the same way for every granted group, with
+``valid`` set when any group was granted. A read granted at least
+``SpadWrToRd`` (2) cycles after the grant of a write to the same word
+returns the written data. Data on banks that a client was not granted is
+unspecified, and poison is set only on banks it was granted.
 
 Job state
 ---------
