@@ -56,10 +56,10 @@ package vz_load_pkg;
   localparam int unsigned NumGroups  = NumBanks / BeatWords;
   localparam int unsigned GroupW     = 3;
 
-  // skid buffer per port, split over two FIFOs
+  // skid buffer per port, and beats queued per scratchpad group
   localparam int unsigned SkidDepth  = 8;
-  localparam int unsigned SkidHalf   = SkidDepth / 2;
-  localparam int unsigned SkidCntW   = $clog2(SkidHalf + 1);
+  localparam int unsigned SkidCntW   = $clog2(SkidDepth + 1);
+  localparam int unsigned GroupDepth = 2;
 
   // key stream: bursts issued past the landed count, key limbs open at once
   localparam int unsigned KeyWin      = 64;

@@ -23,18 +23,13 @@ module vz_top
   output logic                         irq_o
 );
 
-  localparam int unsigned NumRdClients = 5;
-  localparam int unsigned NumWrClients = 5;
-  localparam int unsigned RdStore      = 0;
-  localparam int unsigned RdNtt        = 1;
-  localparam int unsigned RdVmu        = 2;
-  localparam int unsigned RdAut        = 3;
-  localparam int unsigned RdBcu        = 4;
-  localparam int unsigned WrLoad       = 0;
-  localparam int unsigned WrNtt        = 1;
-  localparam int unsigned WrVmu        = 2;
-  localparam int unsigned WrAut        = 3;
-  localparam int unsigned WrBcu        = 4;
+  // compute clients of the scratchpad, in the order of their units
+  localparam int unsigned NumCompute    = 4;
+  localparam int unsigned SpadNtt       = 0;
+  localparam int unsigned SpadVmu       = 1;
+  localparam int unsigned SpadAut       = 2;
+  localparam int unsigned SpadBcu       = 3;
+  localparam int unsigned XferWaitBound = 16;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
                                                         (1 << ExecNtt) | (1 << ExecVmu) |
                                                         (1 << ExecAut) | (1 << ExecBcu));
@@ -108,11 +103,16 @@ module vz_top
   seed_ded_t                     seed_ded;
 
   // scratchpad clients
-  spad_rd_req_t [NumRdClients-1:0] spad_rd_req;
-  logic         [NumRdClients-1:0] spad_rd_gnt;
-  spad_rd_rsp_t [NumRdClients-1:0] spad_rd_rsp;
-  spad_wr_req_t [NumWrClients-1:0] spad_wr_req;
-  logic         [NumWrClients-1:0] spad_wr_gnt;
+  spad_rd_req_t [NumCompute-1:0]   spad_rd_req;
+  logic         [NumCompute-1:0]   spad_rd_gnt;
+  spad_rd_rsp_t [NumCompute-1:0]   spad_rd_rsp;
+  spad_wr_req_t [NumCompute-1:0]   spad_wr_req;
+  logic         [NumCompute-1:0]   spad_wr_gnt;
+  spad_rd_req_t                    store_rd_req;
+  logic         [SpadGroups-1:0]   store_rd_gnt;
+  spad_rd_rsp_t                    store_rd_rsp;
+  spad_wr_req_t                    load_wr_req;
+  logic         [SpadGroups-1:0]   load_wr_gnt;
   logic                            spad_clear_done;
 
   // AXI channels
@@ -232,8 +232,8 @@ module vz_top
     .const_req_i      (const_req),
     .const_req_ready_o (const_req_ready),
     .const_beat_o     (const_beat),
-    .spad_wr_req_o    (spad_wr_req[WrLoad]),
-    .spad_wr_gnt_i    (spad_wr_gnt[WrLoad]),
+    .spad_wr_req_o    (load_wr_req),
+    .spad_wr_gnt_i    (load_wr_gnt),
     .ar_o             (ar),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
@@ -265,9 +265,9 @@ module vz_top
     .cpl_req_i       (cpl_req),
     .cpl_req_ready_o (cpl_req_ready),
     .cpl_rsp_o       (cpl_rsp),
-    .spad_rd_req_o   (spad_rd_req[RdStore]),
-    .spad_rd_gnt_i   (spad_rd_gnt[RdStore]),
-    .spad_rd_rsp_i   (spad_rd_rsp[RdStore]),
+    .spad_rd_req_o   (store_rd_req),
+    .spad_rd_gnt_i   (store_rd_gnt),
+    .spad_rd_rsp_i   (store_rd_rsp),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -284,21 +284,27 @@ module vz_top
   // ===========================================================================
 
   vz_spad #(
-    .Cfg          (Cfg),
-    .NumRdClients (NumRdClients),
-    .NumWrClients (NumWrClients)
+    .Cfg           (Cfg),
+    .NumRdCompute  (NumCompute),
+    .NumWrCompute  (NumCompute),
+    .XferWaitBound (XferWaitBound)
   ) u_spad (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .regs_i       (regs),
-    .rd_req_i     (spad_rd_req),
-    .rd_gnt_o     (spad_rd_gnt),
-    .rd_rsp_o     (spad_rd_rsp),
-    .wr_req_i     (spad_wr_req),
-    .wr_gnt_o     (spad_wr_gnt),
-    .clear_done_o (spad_clear_done),
-    .ecc_corr_o   (ecc_corr[EccSpad]),
-    .err_event_o  (err_event[ErrSpad])
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .regs_i        (regs),
+    .rd_req_i      (spad_rd_req),
+    .rd_gnt_o      (spad_rd_gnt),
+    .rd_rsp_o      (spad_rd_rsp),
+    .wr_req_i      (spad_wr_req),
+    .wr_gnt_o      (spad_wr_gnt),
+    .xfer_rd_req_i (store_rd_req),
+    .xfer_rd_gnt_o (store_rd_gnt),
+    .xfer_rd_rsp_o (store_rd_rsp),
+    .xfer_wr_req_i (load_wr_req),
+    .xfer_wr_gnt_o (load_wr_gnt),
+    .clear_done_o  (spad_clear_done),
+    .ecc_corr_o    (ecc_corr[EccSpad]),
+    .err_event_o   (err_event[ErrSpad])
   );
 
   // ===========================================================================
@@ -324,11 +330,11 @@ module vz_top
     .seed_wr_i     (seed_wr),
     .seed_ded_o    (seed_ded),
     .ecc_corr_o    (ecc_corr[EccSeed]),
-    .spad_rd_req_o (spad_rd_req[RdNtt]),
-    .spad_rd_gnt_i (spad_rd_gnt[RdNtt]),
-    .spad_rd_rsp_i (spad_rd_rsp[RdNtt]),
-    .spad_wr_req_o (spad_wr_req[WrNtt]),
-    .spad_wr_gnt_i (spad_wr_gnt[WrNtt])
+    .spad_rd_req_o (spad_rd_req[SpadNtt]),
+    .spad_rd_gnt_i (spad_rd_gnt[SpadNtt]),
+    .spad_rd_rsp_i (spad_rd_rsp[SpadNtt]),
+    .spad_wr_req_o (spad_wr_req[SpadNtt]),
+    .spad_wr_gnt_i (spad_wr_gnt[SpadNtt])
   );
 
   // ===========================================================================
@@ -358,11 +364,11 @@ module vz_top
     .const_req_o       (const_req[ConstVmu]),
     .const_req_ready_i (const_req_ready[ConstVmu]),
     .const_beat_i      (const_beat[ConstVmu]),
-    .spad_rd_req_o     (spad_rd_req[RdVmu]),
-    .spad_rd_gnt_i     (spad_rd_gnt[RdVmu]),
-    .spad_rd_rsp_i     (spad_rd_rsp[RdVmu]),
-    .spad_wr_req_o     (spad_wr_req[WrVmu]),
-    .spad_wr_gnt_i     (spad_wr_gnt[WrVmu])
+    .spad_rd_req_o     (spad_rd_req[SpadVmu]),
+    .spad_rd_gnt_i     (spad_rd_gnt[SpadVmu]),
+    .spad_rd_rsp_i     (spad_rd_rsp[SpadVmu]),
+    .spad_wr_req_o     (spad_wr_req[SpadVmu]),
+    .spad_wr_gnt_i     (spad_wr_gnt[SpadVmu])
   );
 
   // ===========================================================================
@@ -385,11 +391,11 @@ module vz_top
     .abort_mask_i  (abort_mask),
     .busy_o        (unit_busy[ExecAut]),
     .err_event_o   (err_event[ErrAut]),
-    .spad_rd_req_o (spad_rd_req[RdAut]),
-    .spad_rd_gnt_i (spad_rd_gnt[RdAut]),
-    .spad_rd_rsp_i (spad_rd_rsp[RdAut]),
-    .spad_wr_req_o (spad_wr_req[WrAut]),
-    .spad_wr_gnt_i (spad_wr_gnt[WrAut])
+    .spad_rd_req_o (spad_rd_req[SpadAut]),
+    .spad_rd_gnt_i (spad_rd_gnt[SpadAut]),
+    .spad_rd_rsp_i (spad_rd_rsp[SpadAut]),
+    .spad_wr_req_o (spad_wr_req[SpadAut]),
+    .spad_wr_gnt_i (spad_wr_gnt[SpadAut])
   );
 
   // ===========================================================================
@@ -416,11 +422,11 @@ module vz_top
     .const_req_ready_i (const_req_ready[ConstBcu]),
     .const_beat_i      (const_beat[ConstBcu]),
     .ecc_corr_o        (ecc_corr[EccConst]),
-    .spad_rd_req_o     (spad_rd_req[RdBcu]),
-    .spad_rd_gnt_i     (spad_rd_gnt[RdBcu]),
-    .spad_rd_rsp_i     (spad_rd_rsp[RdBcu]),
-    .spad_wr_req_o     (spad_wr_req[WrBcu]),
-    .spad_wr_gnt_i     (spad_wr_gnt[WrBcu])
+    .spad_rd_req_o     (spad_rd_req[SpadBcu]),
+    .spad_rd_gnt_i     (spad_rd_gnt[SpadBcu]),
+    .spad_rd_rsp_i     (spad_rd_rsp[SpadBcu]),
+    .spad_wr_req_o     (spad_wr_req[SpadBcu]),
+    .spad_wr_gnt_i     (spad_wr_gnt[SpadBcu])
   );
 
   // ===========================================================================
