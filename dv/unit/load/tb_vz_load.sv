@@ -1710,6 +1710,16 @@ module tb_vz_load;
     key_finish(k);
   endtask
 
+  // more key limbs than checksum windows, so every window is reused
+  task automatic t_key_limbs;
+    KeyCase k;
+    k = new("key limbs past the window", 2, 12, 9, 1, 24, 4, 3, 1);
+    k.rel_max = 6;
+    build_key(k);
+    key_run(k, 60000);
+    key_finish(k);
+  endtask
+
   task automatic t_key_range;
     KeyCase k;
     int     idx;
@@ -1908,6 +1918,26 @@ module tb_vz_load;
         check(side_reads[a] == 1, $sformatf("constant burst 0x%0h read once", a));
       end
     end
+
+    // after a vector unit block, the conversion unit goes first
+    v = new("vector unit constants alone", 13, ConstVmu, 200, 21);
+    v.attempt = 1;
+    build_const(v, 1'b0);
+    send_const(v);
+    const_finish(v, 20000);
+    v = new("vector unit constants in turn", 13, ConstVmu, 100, 22);
+    b = new("conversion unit constants in turn", 14, ConstBcu, 600, 23);
+    v.attempt = 2;
+    b.attempt = 1;
+    build_const(v, 1'b0);
+    build_const(b, 1'b0);
+    fork
+      send_const(v);
+      send_const(b);
+    join
+    const_finish(v, 20000);
+    const_finish(b, 20000);
+    check(b.done_at < v.first_at, "consumers served in rotating order");
   endtask
 
   task automatic t_const_errors;
@@ -2002,6 +2032,7 @@ module tb_vz_load;
     t_reset();
     t_throughput();
     t_key_ring();
+    t_key_limbs();
     t_key_range();
     t_key_checksum();
     t_key_trailer();
