@@ -104,9 +104,14 @@ Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
 * The vector unit, the automorphism unit and the basis conversion unit are
-  not built. Their opcodes fail validation rule 6, the load engine has no
-  key-stream or constant-block context, and the key inner product target
-  (read ports busy at least 85% of cycles) is not measured.
+  not built. Their opcodes fail validation rule 6, and the key inner product
+  target (read ports busy at least 85% of cycles) is not measured. The load
+  engine's key-stream and constant-block contexts are tested in `test-load`
+  only, against a testbench stand-in for their consumers.
+* Every burst of a constant block is read through port 3, so its beats
+  arrive one per cycle and need no buffer. While port 3 has no free tracker
+  the constant burst waits at the end of the shared burst pipeline, and the
+  other streams issue nothing until it is placed.
 * NTT throughput beside transfers of another job misses the 90% target: a
   2^13 NTT job keeps 53% of its solo rate beside a LOAD and a STORE
   (`perf:ntt_load_store`) and 65% beside a STORE (`perf:ntt_store`), both
@@ -147,3 +152,7 @@ with its reason.
   entry that it corrupts with the default seed. It is listed in
   `dv/mutants/known_survivors.tsv` until a test that checks every entry
   after a DEPENDENCY kills it.
+* Mutant M40 (the reset value of the constant context's pass flag)
+  survives `test-load` and is listed in `dv/mutants/known_survivors.tsv`.
+  The flag is cleared whenever a block is taken and read only while a block
+  runs, so no test can see its reset value, and no eqy proof of it exists.
