@@ -338,7 +338,9 @@ module tb_vz_vmu;
 
   // Lands one burst every key_interval cycles while the ring has room,
   // straight into the scratchpad array, and counts key limb i checked
-  // key_check_delay cycles after its last burst landed.
+  // key_check_delay cycles after its last burst landed. The stream closes
+  // as soon as every burst is released. Counts of another attempt show up
+  // for one cycle in every stream.
   vrun             key_runs         [int];
   vrun             key_run;
   bit              key_open;
@@ -358,6 +360,7 @@ module tb_vz_vmu;
   int unsigned     key_released_q;
   int unsigned     key_errors;
   int unsigned     key_streams;
+  bit              key_stray;
 
   assign key_req_ready = rst_n && !key_open;
 
@@ -390,6 +393,7 @@ module tb_vz_vmu;
         key_next = 0;
         key_landed = 0;
         key_checked = 0;
+        key_stray = 1'b0;
         key_timer = key_interval;
         key_released_q <= 0;
         key_first_land <= 0;
@@ -425,7 +429,8 @@ module tb_vz_vmu;
             key_checked_cycle[key_checked] = cycle;
             key_checked++;
           end
-          if ((rel == key_total) && (key_checked == int'(key_cur.limbs))) begin
+          // the stream closes when every burst is released, checked or not
+          if (rel == key_total) begin
             key_open <= 1'b0;
           end
         end
@@ -435,6 +440,13 @@ module tb_vz_vmu;
       key_stat.attempt <= key_cur.attempt;
       key_stat.landed  <= KeyPtrW'(key_landed);
       key_stat.checked <= LimbW'(key_checked);
+      // counts of another attempt, for one cycle after the third burst landed
+      if (key_open && (key_landed == 3) && !key_stray) begin
+        key_stat.attempt <= key_cur.attempt + 1'b1;
+        key_stat.landed  <= KeyPtrW'(key_total);
+        key_stat.checked <= key_cur.limbs;
+        key_stray = 1'b1;
+      end
       if (key_req.valid && key_req_ready) key_stat.valid <= 1'b0;
     end
   end
@@ -444,12 +456,14 @@ module tb_vz_vmu;
   // ===========================================================================
 
   // Beats come in a random order with random gaps, then the done pulse.
+  // One garbage beat with a done pulse of another attempt comes in between.
   vrun         const_runs   [int];
   vrun         const_run;
   bit          const_busy;
   const_req_t  const_cur;
   int unsigned const_order  [16];
   int unsigned const_index;
+  bit          const_stray;
   int unsigned const_delay;
   int unsigned const_errors;
 
@@ -465,6 +479,7 @@ module tb_vz_vmu;
       const_cur  <= const_req;
       const_busy <= 1'b1;
       const_index = 0;
+      const_stray = 1'b0;
       const_delay = $urandom_range(30, 5);
       for (int unsigned i = 0; i < 16; i++) const_order[i] = i;
       for (int unsigned i = 15; i > 0; i--) begin
@@ -486,7 +501,16 @@ module tb_vz_vmu;
       end else if (const_delay != 0) begin
         const_delay--;
       end else if (const_index < 16) begin
-        if ($urandom_range(99) < 70) begin
+        // a garbage beat and a done of another attempt come in between
+        if ((const_index == 5) && !const_stray) begin
+          const_beat.valid   <= 1'b1;
+          const_beat.done    <= 1'b1;
+          const_beat.job     <= const_cur.job;
+          const_beat.attempt <= const_cur.attempt + 1'b1;
+          const_beat.beat    <= ConstBeatW'(const_order[0]);
+          const_beat.data    <= {AxiDataW / 32{Garbage}};
+          const_stray = 1'b1;
+        end else if ($urandom_range(99) < 70) begin
           const_beat.valid   <= 1'b1;
           const_beat.job     <= const_cur.job;
           const_beat.attempt <= const_cur.attempt;
