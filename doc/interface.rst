@@ -1073,6 +1073,11 @@ every ``c_i`` below q_i. Limbs finish in increasing order. The products of
 VMU_MAC and VMU_MAC_KEY are accumulated across terms in the lane registers
 and each result row is written once.
 
+The vector unit reports a step's start at the first read of its first limb.
+It sends the step's key or constant request earlier, when it takes the step
+for limb set-up, so the first key bursts or the constants can arrive while
+earlier limbs still run.
+
 The one-operand and constant forms (VMU_MULC) process 128 words per cycle,
 the two-operand forms 64, and VMU_MAC_KEY one key burst per three cycles
 (three row reads), once the pipeline is full. The unit stalls only on its
@@ -1102,8 +1107,8 @@ FIRST_MOD + i and LOG_N of the job. The load engine checks every key word
 below q_i and the trailer like a limb trailer (causes LOAD_RANGE, TRAILER,
 LOAD_CHECKSUM), and key reads take the read error causes of a LOAD.
 
-When a VMU_MAC_KEY step starts, the vector unit sends a ``key_req_t`` to the
-load engine's key context, which streams the bursts of the step in order,
+When the vector unit takes a VMU_MAC_KEY step for limb set-up, it sends a
+``key_req_t`` to the load engine's key context, which streams the bursts of the step in order,
 numbered ``b = (i*N/128 + c)*D + d``, into the key ring. Burst b lands at
 region-relative word ``KEY_SLOT*N + 256*(b mod R)``, with
 R = KEY_SLOTS*N/256 bursts in the ring. The load engine publishes in

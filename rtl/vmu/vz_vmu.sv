@@ -87,7 +87,6 @@ module vz_vmu
     .step_cmd_i     (step_cmd_i),
     .step_valid_i   (step_valid_i),
     .step_ready_o   (step_ready_o),
-    .start_o        (unit_prog_o.start),
     .prog_query_o   (prog_query_o),
     .prog_count_i   (prog_count_i),
     .mod_rd_req_o   (mod_rd_req_o),
@@ -195,6 +194,34 @@ module vz_vmu
     .gnt_valid_o  (gnt_valid),
     .gnt_tag_o    (gnt_tag)
   );
+
+  // ===========================================================================
+  // Step start
+  // ===========================================================================
+
+  // A step starts with the first read of its first limb, not when it is taken
+  // for set-up, so a step queued behind another job's limbs does not run down
+  // its watchdog. Its key or constant request goes out at set-up already.
+  step_tag_t start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q.valid <= gnt_valid && gnt_tag.lead;
+      if (gnt_valid) begin
+        start_q.job     <= ctx[gnt_tag.ctx].owner.job;
+        start_q.attempt <= ctx[gnt_tag.ctx].owner.attempt;
+        start_q.step    <= ctx[gnt_tag.ctx].owner.step;
+      end
+    end
+  end
+
+  assign unit_prog_o.start = start_q;
+
+  // ===========================================================================
+  // Read sideband
+  // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

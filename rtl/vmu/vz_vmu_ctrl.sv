@@ -19,7 +19,6 @@ module vz_vmu_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                    step_valid_i,
   output logic                    step_ready_o,
-  output step_tag_t               start_o,
   output prog_query_t             prog_query_o,
   input  logic        [LimbW-1:0] prog_count_i,
   output mod_rd_req_t             mod_rd_req_o,
@@ -217,17 +216,12 @@ module vz_vmu_ctrl
     if (!rst_ni) begin
       cur_active_q <= 1'b0;
       cur_limb_q   <= '0;
-      start_o      <= '0;
       step_start_o <= 1'b0;
     end else begin
-      start_o.valid <= take_step;
-      step_start_o  <= take_step;
+      step_start_o <= take_step;
       if (take_step) begin
-        cur_active_q    <= 1'b1;
-        cur_limb_q      <= '0;
-        start_o.job     <= queue_q[head_q].info.owner.job;
-        start_o.attempt <= queue_q[head_q].info.owner.attempt;
-        start_o.step    <= queue_q[head_q].info.owner.step;
+        cur_active_q <= 1'b1;
+        cur_limb_q   <= '0;
       end else if (cur_active_q && abort_q[cur_q.info.owner.job]) begin
         cur_active_q <= 1'b0;
       end else if (limb_done) begin

@@ -156,6 +156,7 @@ module vz_vmu_issue
       req_row_q <= phys_row(cur.region, src_row);
       req_tag_q <= '{
           ctx: ptr_q,
+          lead: cur.first_limb && (row_q == '0) && (term_q == '0) && (phase_q == '0),
           fire: fire,
           lane_op: lane_op,
           first: (term_q == '0),

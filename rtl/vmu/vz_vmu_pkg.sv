@@ -136,6 +136,7 @@ package vz_vmu_pkg;
   // one row read and what the lanes do with it
   typedef struct packed {
     logic [CtxW-1:0]     ctx;
+    logic                lead;
     logic                fire;
     lane_op_e            lane_op;
     logic                first;

@@ -289,6 +289,7 @@ module tb_vz_vmu;
   int unsigned                     err_count;
   err_event_t                      last_err;
   longint unsigned                 start_cycle;
+  longint unsigned                 start_at        [NumJobs];
   longint unsigned                 last_limb_cycle;
   int unsigned                     abort_timer     [NumJobs];
 
@@ -308,6 +309,7 @@ module tb_vz_vmu;
         starts[unit_prog.start.job][unit_prog.start.step] <=
           starts[unit_prog.start.job][unit_prog.start.step] + 1;
         start_cycle <= cycle;
+        start_at[unit_prog.start.job] <= cycle;
       end
       if (unit_prog.limb.valid) begin
         limb_cycle[unit_prog.limb.job][unit_prog.limb.step][
@@ -622,6 +624,12 @@ module tb_vz_vmu;
     return bad;
   endfunction
 
+  function automatic int unsigned reads_of(input vrun r);
+    int unsigned phases;
+    phases = (r.op == CaseMulC) ? 1 : (r.op == CaseMacKey) ? 3 : 2;
+    return r.c.limbs * r.c.terms * (r.c.n() / RowWords) * phases;
+  endfunction
+
   // OUT, and OUT2 of a key or chain case
   function automatic int unsigned diff_case(input vrun r);
     int unsigned bad;
@@ -820,6 +828,7 @@ module tb_vz_vmu;
     int unsigned bad;
     bit ok;
     bit all_ok;
+    bit order;
     for (int unsigned i = 0; i < 8; i++) begin
       runs[i] = place(load_case(names[i]), 13 + i, 16 + 28 * i, slots[i]);
       clear_job(13 + i);
@@ -836,6 +845,12 @@ module tb_vz_vmu;
       all_ok &= ok;
     end
     check(all_ok && (bad == 0), "eight steps of every form queued back to back all match");
+    // every read of a step comes before the first read of the next one
+    order = 1'b1;
+    for (int unsigned i = 1; i < 8; i++) begin
+      order &= (start_at[13+i] >= start_at[12+i] + longint'(reads_of(runs[i-1])));
+    end
+    check(order, "each queued step starts at its first read, after the previous step's reads");
   endtask
 
   // words per cycle without backpressure, every form at 2^16
