@@ -1187,12 +1187,14 @@ of BCU_EXT and BCU_RESCALE must be below their moduli, while BCU_LINCOMB
 takes any 32-bit source words, constants and addends. Every result word is
 below its modulus.
 
-The block is requested when the step starts. The constants of a limb are
-copied out of the constant RAM when the limb is set up, after the block has
-landed, so a corrected single error is counted once for every limb that
-reads the word. A request that has been presented is held until it is
-taken, also when its job is aborted in the meantime, and its block is then
-ignored.
+The unit reports a step's start with the first read of its first limb, so
+time spent behind another step or waiting for the constant block does not
+count against the watchdog. The block is requested when the step is taken,
+and a presented request is held until it is taken, also when its job is
+aborted in the meantime, in which case the block is ignored. Each constant
+word is copied out of the constant RAM once, when the limb that uses it is
+set up after the block has landed, so a corrected single error is counted
+once per attempt.
 
 The DETAIL of a basis conversion event is listed below. LIMB is the result
 limb, or the source limb j for an error in the scaling pass.

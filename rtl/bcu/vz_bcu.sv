@@ -87,7 +87,6 @@ module vz_bcu
     .step_cmd_i       (step_cmd_i),
     .step_valid_i     (step_valid_i),
     .step_ready_o     (step_ready_o),
-    .start_o          (unit_prog_o.start),
     .mod_rd_req_o     (mod_rd_req_o),
     .mod_rd_rsp_i     (mod_rd_rsp_i),
     .abort_mask_i     (abort_mask_i),
@@ -140,6 +139,31 @@ module vz_bcu
     .gnt_valid_o  (gnt_valid),
     .gnt_beat_o   (gnt_beat)
   );
+
+  // ===========================================================================
+  // Step start
+  // ===========================================================================
+
+  // A step starts with the first read of its first limb, not when it is taken,
+  // so neither another step's last limb nor the constant fetch runs down its
+  // watchdog.
+  step_tag_t start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= '0;
+    end else begin
+      start_q.valid <= gnt_valid && ctx[gnt_beat.ctx].lead && (gnt_beat.chunk == '0) &&
+                       (gnt_beat.term == '0);
+      if (gnt_valid) begin
+        start_q.job     <= ctx[gnt_beat.ctx].job;
+        start_q.attempt <= ctx[gnt_beat.ctx].attempt;
+        start_q.step    <= ctx[gnt_beat.ctx].step;
+      end
+    end
+  end
+
+  assign unit_prog_o.start = start_q;
 
   // ===========================================================================
   // Beat sideband, by cycle after the grant

@@ -22,7 +22,6 @@ module vz_bcu_ctrl
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic        step_valid_i,
   output logic        step_ready_o,
-  output step_tag_t   start_o,
   output mod_rd_req_t mod_rd_req_o,
   input  mod_rd_rsp_t mod_rd_rsp_i,
 
@@ -199,6 +198,7 @@ module vz_bcu_ctrl
   prep_e                  prep_q;
   step_t                  cur_q;
   logic                   cur_active_q;
+  logic                   lead_q;
   logic                   seq_scale_q;
   logic [      LimbW-1:0] seq_idx_q;
   logic [ ConstAddrW:0]   cbase_q;
@@ -247,20 +247,20 @@ module vz_bcu_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_active_q <= 1'b0;
+      lead_q       <= 1'b0;
       seq_scale_q  <= 1'b0;
       seq_idx_q    <= '0;
       cbase_q      <= '0;
-      start_o      <= '0;
     end else begin
-      start_o.valid <= take_step;
+      if (alloc) begin
+        lead_q <= 1'b0;
+      end
       if (take_step) begin
-        cur_active_q    <= 1'b1;
-        seq_scale_q     <= (queue_q[head_q].kind == KindExt);
-        seq_idx_q       <= '0;
-        cbase_q         <= '0;
-        start_o.job     <= queue_q[head_q].job;
-        start_o.attempt <= queue_q[head_q].attempt;
-        start_o.step    <= queue_q[head_q].step;
+        cur_active_q <= 1'b1;
+        lead_q       <= 1'b1;
+        seq_scale_q  <= (queue_q[head_q].kind == KindExt);
+        seq_idx_q    <= '0;
+        cbase_q      <= '0;
       end else if (cur_active_q && abort_q[cur_q.job]) begin
         cur_active_q <= 1'b0;
       end else if (limb_done) begin
@@ -396,6 +396,7 @@ module vz_bcu_ctrl
       ctx_q[aptr_q].step <= cur_q.step;
       ctx_q[aptr_q].queue_index <= cur_q.queue_index;
       ctx_q[aptr_q].limb <= seq_idx_q;
+      ctx_q[aptr_q].lead <= lead_q;
       ctx_q[aptr_q].scale <= seq_scale_q;
       ctx_q[aptr_q].rescale <= !seq_scale_q && (cur_q.kind == KindRescale);
       ctx_q[aptr_q].after_scale <= !seq_scale_q && (cur_q.kind == KindExt);

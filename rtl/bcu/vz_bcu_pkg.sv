@@ -140,6 +140,7 @@ package vz_bcu_pkg;
     logic [StepW-1:0]    step;
     logic [QueueW-1:0]   queue_index;
     logic [LimbW-1:0]    limb;
+    logic                lead;
     logic                scale;
     logic                rescale;
     logic                after_scale;

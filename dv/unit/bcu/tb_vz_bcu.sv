@@ -819,8 +819,8 @@ module tb_vz_bcu;
     held = const_req.valid && (const_req.job == JobW'(24)) && busy[24];
     const_ready_pct = 60;
     wait_idle(24, ok);
-    check(held && ok && !const_req.valid && (starts[24][0] == 1) && (limbs_done[24][0] == 0),
-          "abort during the fetch: request held until taken, then the job leaves");
+    check(held && ok && !const_req.valid && (starts[24][0] == 0) && (limbs_done[24][0] == 0),
+          "abort during the fetch: request held until taken, then the job leaves unstarted");
     repeat (4) @(posedge clk);
     abort_mask[24] = 1'b0;
     clear_job(24);
