@@ -206,6 +206,7 @@ module vz_bcu_ctrl
   const_req_t             creq_q;
   logic                   head_dead;
   logic                   take_step;
+  logic                   alloc;
   logic                   limb_done;
   logic [      LimbW-1:0] seq_count;
   logic [   TermCntW-1:0] cstride;
@@ -377,7 +378,6 @@ module vz_bcu_ctrl
   logic [NumCtx-1:0] live_q;
   logic [NumCtx-1:0] skip_q;
   logic [NumCtx-1:0] prepped_q;
-  logic              alloc;
   logic              prep_abort;
 
   logic              recip_start;
