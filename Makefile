@@ -20,7 +20,8 @@ VL_SIM     := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assig
 VL_RUN     := +verilator+rand+reset+2
 
 # unit and top-level suites run by make test
-UNIT_TESTS := test-common test-modmul test-spad test-ntt test-cmd test-load test-store test-integrity
+UNIT_TESTS := test-common test-modmul test-spad test-ntt test-cmd test-load test-store test-integrity \
+              test-vmu test-aut test-bcu
 TOP_TESTS  := test-top
 
 .PHONY: all ci lint lint-verilator lint-slang elab test model mutants synth pnr clean
