@@ -367,10 +367,10 @@ class Attempt:
                 raise Abort(self._read_cause(resp), step.index, None if inject.ranged else limb)
             if np.any(values >= q):
                 raise Abort(spec.CAUSE_LOAD_RANGE, step.index, limb)
-            if int(words[0]) != arith.limb_checksum(values, q):
-                raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, limb)
             if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != self.hdr.log_n:
                 raise Abort(spec.CAUSE_TRAILER, step.index, limb)
+            if int(words[0]) != arith.limb_checksum(values, q):
+                raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, limb)
             for offset, (_, region, _, _) in enumerate(entry["data"]):
                 chunk = values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS]
                 self.region[region:region + spec.BURST_WORDS] = chunk
