@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from vzmodel import arith, desc, engine, ntt, spec  # noqa: E402
+from vzmodel import arith, desc, engine, ntt, spec, vmu  # noqa: E402
 from vzmodel.case import Case  # noqa: E402
 
 Q_2_17 = 0xFFF00001
@@ -235,6 +235,321 @@ def test_quad_reverse_carry():
         seen.append(quad.index)
         quad.advance()
     assert seen == [arith.bitrev(i, 3) for i in range(8)]
+
+
+# -----------------------------------------------------------------------------
+# Vector unit
+# -----------------------------------------------------------------------------
+
+def _vmu_moduli():
+    return [Q_2_17, _prime(12), _prime(16, skip=1), 65537]
+
+
+def test_vmu_arithmetic_against_python_integers():
+    for q in _vmu_moduli():
+        a = [0, 1, q - 1, q - 2, q // 2] + [int(x) for x in RNG.integers(0, q, 200)]
+        b = [q - 1, q - 1, q - 1, 1, q - 1] + [int(x) for x in RNG.integers(0, q, 200)]
+        assert [int(x) for x in vmu.mulmod(a, b, q)] == [x * y % q for x, y in zip(a, b)]
+        assert [int(x) for x in vmu.addmod(a, b, q)] == [(x + y) % q for x, y in zip(a, b)]
+        assert [int(x) for x in vmu.submod(a, b, q)] == [(x - y) % q for x, y in zip(a, b)]
+    assert int(vmu.mulmod([Q_2_17 - 1], [Q_2_17 - 1], Q_2_17)[0]) == 1
+
+
+def test_vmu_shoup_companion_reduces():
+    # Shoup: r = a*c - floor(a*c'/2^32)*q lies in [0, 2q), one correction
+    for q in _vmu_moduli():
+        for c in [0, 1, q - 1] + [int(x) for x in RNG.integers(0, q, 20)]:
+            companion = vmu.shoup_companion(c, q)
+            assert companion == (c * 2 ** 32) // q and companion < 2 ** 32
+            for a in [0, q - 1] + [int(x) for x in RNG.integers(0, q, 20)]:
+                r = a * c - ((a * companion) >> 32) * q
+                assert 0 <= r < 2 * q
+                assert (r - q if r >= q else r) == a * c % q
+
+
+def test_vmu_barrett_constants_reduce_products():
+    for q in _vmu_moduli():
+        mu, k, _ = arith.mod_constants(q)
+        for a, b in [(q - 1, q - 1), (q - 1, 1), (0, q - 1)] + [
+                (int(x), int(y)) for x, y in RNG.integers(0, q, (50, 2))]:
+            x = a * b
+            r = x - ((x * mu) >> (2 * k)) * q
+            while r >= q:
+                r -= q
+            assert r == x % q
+
+
+def test_vmu_record_layout():
+    words = vmu.record(spec.OP_VMU_MAC_KEY, 24, 3, slot_a=1, slot_b=0, slot_out=50, slot_out2=74,
+                       terms=2, src_addr=0xA4_1234_5400, key_slot=98, key_slots=2, producer=4,
+                       sync_whole=True)
+    assert words[0] == 0x25 | (4 << 8) | (1 << 12) | (1 << 13)
+    assert words[1] == 24 | (3 << 8)
+    assert words[2] == 1 | (0 << 8) | (50 << 16) | (74 << 24)
+    assert words[3] == 2 and words[4] == 0x1234_5400 and words[5] == 0xA4
+    assert words[6] == 98 | (2 << 8) and not any(words[7:])
+
+
+def test_vmu_stream_checksum_against_python_integers():
+    q = Q_2_17
+    data = [int(x) for x in RNG.integers(0, q, 3000)] + [q - 1] * 100
+    assert vmu.stream_checksum(data, q) == sum((j + 1) * x for j, x in enumerate(data)) % q
+    # past 2^16 words the weighted sum leaves 64 bits
+    data = np.full(1 << 19, q - 1, dtype=np.uint64)
+    count = 1 << 19
+    assert vmu.stream_checksum(data, q) == (q - 1) * (count * (count + 1) // 2) % q
+
+
+def test_vmu_key_limb_packing():
+    digits, n = 3, 512
+    k0 = RNG.integers(0, 1 << 32, (digits, n), dtype=np.uint64)
+    k1 = RNG.integers(0, 1 << 32, (digits, n), dtype=np.uint64)
+    words = vmu.pack_key_limb(k0, k1)
+    assert len(words) == 2 * n * digits
+    for c in range(n // 128):
+        for d in range(digits):
+            burst = words[256 * (c * digits + d):256 * (c * digits + d + 1)]
+            for k in (0, 1, 77, 127):
+                assert burst[k] == k0[d][128 * c + k]
+                assert burst[128 + k] == k1[d][128 * c + k]
+
+
+def test_vmu_constant_block_layout():
+    case = Case("t", 20)
+    qs = [Q_2_17] + arith.ntt_primes(12, 2)
+    for index, q in enumerate(qs):
+        case.modulus(index, q)
+    block = vmu.const_block(case, [0, 1, 2], 12, constants=[Q_2_17 - 1, 5, 0])
+    words = case.mem.read(block.addr, 256)
+    assert list(words[:6]) == [Q_2_17 - 1, ((Q_2_17 - 1) << 32) // Q_2_17, 5, (5 << 32) // qs[1],
+                               0, 0]
+    assert not any(words[6:])
+    trailer = case.mem.read(block.addr + 1024, 16)
+    expected = sum((j + 1) * int(x) for j, x in enumerate(words)) % Q_2_17
+    assert trailer[0] == expected and trailer[1] == 0 | (12 << 8)
+
+
+def _vmu_case(seed, log_n=12, count=2, mods=None):
+    case = Case("t", seed)
+    mods = mods or arith.ntt_primes(log_n, count)
+    for index, q in enumerate(mods):
+        case.modulus(index, q)
+    return case, list(range(len(mods)))
+
+
+def _stored(out, limbs, limb):
+    return [int(x) for x in out.final.read(limbs.limb_addr(limb), limbs.n)]
+
+
+def test_vmu_two_operand_steps_against_python_integers():
+    expected = {
+        spec.OP_VMU_ADD: lambda x, y, q: (x + y) % q,
+        spec.OP_VMU_SUB: lambda x, y, q: (x - y) % q,
+        spec.OP_VMU_MUL: lambda x, y, q: x * y % q,
+    }
+    for opcode, function in expected.items():
+        case, mods = _vmu_case(30 + opcode, count=2, mods=[Q_2_17, _prime(12)])
+        a = case.limbs(12, mods)
+        b = case.limbs(12, mods)
+        out = case.out_limbs(12, mods)
+        job = case.queue(0).job(log_n=12, region_slots=4, window=Case.window_of(out))
+        job.load(a, slot=0)
+        job.load(b, slot=2)
+        job.raw(vmu.record(opcode, 2, 0, slot_a=0, slot_b=2, slot_out=0, barrier=True))
+        job.store(out, slot=0, barrier=True)
+        result = engine.Model(case).run()
+        for limb in range(2):
+            q = case.moduli[limb].q
+            want = [function(int(x), int(y), q) for x, y in zip(a.data[limb], b.data[limb])]
+            assert _stored(result, out, limb) == want, opcode
+
+
+def test_vmu_mulc_and_mac_against_python_integers():
+    case, mods = _vmu_case(40, count=3)
+    terms = 3
+    a = [case.limbs(12, mods) for _ in range(terms + 1)]
+    out = case.out_limbs(12, mods)
+    scaled = case.out_limbs(12, mods)
+    block = vmu.const_block(case, mods, 12)
+    job = case.queue(0).job(log_n=12, region_slots=18, window=Case.window_of(out, scaled))
+    for d in range(terms + 1):
+        job.load(a[d], slot=3 * d)
+    # B is A shifted by one term
+    vmu.mac(job, 3, 0, terms, 0, 3, 12, barrier=True)
+    job.store(out, slot=12, barrier=True)
+    vmu.mulc(job, block, 0, 15, barrier=True)
+    job.store(scaled, slot=15, barrier=True)
+    result = engine.Model(case).run()
+    for limb in range(3):
+        q = case.moduli[limb].q
+        columns = [[int(x) for x in a[d].data[limb]] for d in range(terms + 1)]
+        want = [sum(columns[d][j] * columns[d + 1][j] for d in range(terms)) % q
+                for j in range(4096)]
+        assert _stored(result, out, limb) == want
+        c = block.constants[limb]
+        assert _stored(result, scaled, limb) == [x * c % q for x in columns[0]]
+
+
+def _key_switch(case, mods, digits, fill="random", key_slots=1):
+    """Digits loaded, key inner product, both results stored."""
+    count = len(mods)
+    a = [case.limbs(12, mods, fill=fill) for _ in range(digits)]
+    keys = vmu.key_material(case, 12, mods, digits, fill=fill)
+    out = case.out_limbs(12, mods)
+    out2 = case.out_limbs(12, mods)
+    ring = (digits + 2) * count
+    job = case.queue(0).job(log_n=12, region_slots=ring + key_slots,
+                            window=Case.window_of(out, out2))
+    for d in range(digits):
+        job.load(a[d], slot=d * count)
+    vmu.mac_key(job, keys, 0, digits * count, (digits + 1) * count, ring, key_slots, barrier=True)
+    job.store(out, slot=digits * count, barrier=True)
+    job.store(out2, slot=(digits + 1) * count, barrier=True)
+    return job, a, keys, out, out2
+
+
+def test_vmu_mac_key_against_python_integers():
+    case, mods = _vmu_case(50, count=2, mods=[Q_2_17, _prime(12, skip=2)])
+    digits = 3
+    _, a, keys, out, out2 = _key_switch(case, mods, digits)
+    result = engine.Model(case).run()
+    assert _record_of(result)[:2] == (spec.ST_OK, 1)
+    for limb in range(2):
+        q = case.moduli[limb].q
+        for key, stored in ((keys.k0, out), (keys.k1, out2)):
+            want = [sum(int(a[d].data[limb][j]) * int(key[limb][d][j]) for d in range(digits)) % q
+                    for j in range(4096)]
+            assert _stored(result, stored, limb) == want
+    # q-1 everywhere: D*(q-1)^2 = D mod q
+    case, mods = _vmu_case(51, count=1, mods=[Q_2_17])
+    _, _, _, out, out2 = _key_switch(case, mods, 2, fill="qm1")
+    result = engine.Model(case).run()
+    assert _stored(result, out, 0) == [2] * 4096 and _stored(result, out2, 0) == [2] * 4096
+
+
+def test_vmu_key_ring_placement():
+    case, mods = _vmu_case(52, count=2)
+    job, _, keys, _, _ = _key_switch(case, mods, 2, key_slots=1)
+    case.place_descriptors()
+    model = engine.Model(case)
+    model.mem = case.mem.copy()
+    header = desc.Header(job.words())
+    attempt = engine.Attempt(model, header, job)
+    attempt.run()
+    # 2 limbs * 32 rows * 2 digits = 128 bursts through a ring of 16
+    ring = 8 * 4096
+    for slot_burst in range(16):
+        b = 128 - 16 + slot_burst
+        limb, local = divmod(b, 64)
+        row, digit = divmod(local, 2)
+        words = attempt.region[ring + 256 * (b % 16):ring + 256 * (b % 16) + 256]
+        assert (words[:128] == keys.k0[limb][digit][128 * row:128 * row + 128]).all()
+        assert (words[128:] == keys.k1[limb][digit][128 * row:128 * row + 128]).all()
+
+
+def _vmu_rule_job(case, opcode):
+    mods = [0, 1]
+    job = case.queue(0).job(log_n=12, region_slots=12, window=(case.alloc(8192), 8))
+    if opcode == spec.OP_VMU_MAC_KEY:
+        keys = vmu.key_material(case, 12, mods, 2)
+        vmu.mac_key(job, keys, 0, 4, 6, 8, 2)
+    elif opcode == spec.OP_VMU_MULC:
+        vmu.mulc(job, vmu.const_block(case, mods, 12), 0, 2)
+    elif opcode == spec.OP_VMU_MAC:
+        vmu.mac(job, 2, 0, 2, 0, 4, 8)
+    else:
+        job.raw(vmu.record(opcode, 2, 0, slot_a=0, slot_b=2, slot_out=4))
+    return job
+
+
+def test_vmu_validation_rules():
+    def field(job, word, shift, width, value, step=0):
+        mask = ((1 << width) - 1) << shift
+        job.steps[step][word] = (job.steps[step][word] & ~mask) | (value << shift)
+
+    def producer(job, whole):
+        # an NTT of its own slots ahead of the vector step, which waits on it
+        job.steps.insert(0, desc.ntt_record(False, 1, 0, 11, 11, 10))
+        field(job, 0, 8, 7, 0x10 | (0x20 if whole else 0), step=1)
+
+    cases = [
+        (spec.OP_VMU_ADD, lambda job: None, 0),
+        (spec.OP_VMU_MAC_KEY, lambda job: None, 0),
+        (spec.OP_VMU_MULC, lambda job: None, 0),
+        (spec.OP_VMU_MAC, lambda job: None, 0),
+        (spec.OP_VMU_ADD, lambda job: field(job, 0, 0, 8, 0x26), 6),
+        (spec.OP_VMU_ADD, lambda job: field(job, 3, 4, 4, 1), 13),
+        (spec.OP_VMU_ADD, lambda job: field(job, 9, 0, 32, 1), 13),
+        (spec.OP_VMU_ADD, lambda job: field(job, 2, 16, 8, 11), 15),
+        (spec.OP_VMU_MAC, lambda job: field(job, 3, 0, 4, 5), 15),
+        (spec.OP_VMU_MAC_KEY, lambda job: field(job, 6, 8, 8, 5), 15),
+        (spec.OP_VMU_MAC_KEY, lambda job: field(job, 2, 24, 8, 11), 15),
+        (spec.OP_VMU_MAC, lambda job: field(job, 3, 0, 4, 0), 16),
+        (spec.OP_VMU_SUB, lambda job: field(job, 3, 0, 4, 1), 16),
+        (spec.OP_VMU_MAC_KEY, lambda job: field(job, 6, 8, 8, 0), 16),
+        (spec.OP_VMU_MAC_KEY, lambda job: field(job, 6, 0, 8, 3), 16),
+        (spec.OP_VMU_MAC_KEY, lambda job: field(job, 2, 24, 8, 5), 16),
+        (spec.OP_VMU_MAC_KEY, lambda job: field(job, 4, 0, 32, job.steps[0][4] + 64), 17),
+        (spec.OP_VMU_MULC, lambda job: setattr(job, "window", (job.steps[0][4] | (
+            job.steps[0][5] << 32), 1)), 17),
+        (spec.OP_VMU_MAC, lambda job: field(job, 0, 8, 5, 0x10), 9),
+        (spec.OP_VMU_MAC, lambda job: producer(job, False), 21),
+        (spec.OP_VMU_MAC_KEY, lambda job: producer(job, False), 21),
+        (spec.OP_VMU_MAC, lambda job: producer(job, True), 0),
+        (spec.OP_VMU_MUL, lambda job: producer(job, False), 0),
+    ]
+    for number, (opcode, breaker, rule) in enumerate(cases):
+        case = Case("t", 60 + number)
+        for index, q in enumerate(arith.ntt_primes(12, 2)):
+            case.modulus(index, q)
+        job = _vmu_rule_job(case, opcode)
+        breaker(job)
+        assert _rule_of(job, case) == rule, (number, rule, _rule_of(job, case))
+
+
+def test_vmu_key_material_ending_past_the_top():
+    case = Case("t", 80)
+    for index, q in enumerate(arith.ntt_primes(12, 2)):
+        case.modulus(index, q)
+    job = case.queue(0).job(log_n=12, region_slots=12)
+    # two limbs of two digits end 64 bytes into the last 1 KiB of memory
+    top = (1 << 48) - (65 * 1024 + 64 * 1024 + 1024)
+    job.raw(vmu.record(spec.OP_VMU_MAC_KEY, 2, 0, slot_a=0, slot_out=4, slot_out2=6, terms=2,
+                       src_addr=top, key_slot=8, key_slots=2))
+    assert _rule_of(job, case) == 0
+    job.steps[0] = vmu.record(spec.OP_VMU_MAC_KEY, 2, 0, slot_a=0, slot_out=4, slot_out2=6,
+                              terms=2, src_addr=top + 1024, key_slot=8, key_slots=2)
+    assert _rule_of(job, case) == 17
+
+
+def test_vmu_key_stream_errors():
+    # read error on the last data beat of the stream, once: retried
+    case, mods = _vmu_case(90, count=2)
+    job, _, keys, _, _ = _key_switch(case, mods, 2)
+    case.read_error(keys.trailer_addr(1) - 64, spec.RESP_SLVERR, 1)
+    result = engine.Model(case).run()
+    assert _record_of(result)[:3] == (spec.ST_OK, 2, spec.CAUSE_READ_SLVERR)
+    assert result.completions[0][0][0][3] == spec.UNIT_LOAD | (2 << 4) | (1 << 8)
+
+    # a key word equal to q: range error on every attempt
+    case, mods = _vmu_case(91, count=2)
+    job, _, keys, _, _ = _key_switch(case, mods, 2)
+    case.mem.write(keys.burst_addr(1, 3, 1) + 8, [case.moduli[1].q])
+    result = engine.Model(case).run()
+    assert _record_of(result)[:3] == (spec.ST_FAULT, 3, spec.CAUSE_LOAD_RANGE)
+
+    # a flipped constant word: checksum error once
+    case, mods = _vmu_case(92, count=2)
+    src = case.limbs(12, mods)
+    out = case.out_limbs(12, mods)
+    block = vmu.const_block(case, mods, 12)
+    job = case.queue(0).job(log_n=12, region_slots=4, window=Case.window_of(out))
+    load = job.load(src, slot=0)
+    vmu.mulc(job, block, 0, 2, producer=load)
+    job.store(out, slot=2, barrier=True)
+    case.flip(block.addr, 3, 0, 1)
+    result = engine.Model(case).run()
+    assert _record_of(result)[:3] == (spec.ST_OK, 2, spec.CAUSE_LOAD_CHECKSUM)
 
 
 # -----------------------------------------------------------------------------

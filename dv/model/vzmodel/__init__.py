@@ -4,3 +4,6 @@
 
 from .case import Case, ModelError
 from .emit import generate
+
+# units that register their steps and rules with the engine
+from . import vmu

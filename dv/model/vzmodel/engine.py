@@ -11,6 +11,13 @@ from . import spec
 from .case import ModelError
 
 FULL = 0xFFFFFFFF
+LAST_RULE = 21
+
+# Units modelled in files of their own register here when the package is
+# imported: step runners by opcode, and rule checks called as
+# check(number, header, step, moduli, invalid) for every rule number.
+STEP_RUNNERS = {}
+UNIT_RULES = []
 
 # unit that reports each job cause, None where the specification leaves it open
 CAUSE_UNIT = {
@@ -226,10 +233,16 @@ def validate(header, moduli, spad_words, invalid=()):
         return any(step.opcode == spec.OP_LOAD and _overlap(step.extent, hdr.window)
                    for step in steps)
 
+    def unit_rule(number):
+        return any(check(number, hdr, step, moduli, invalid)
+                   for check in UNIT_RULES for step in steps)
+
     rules = (rule1, rule2, rule3, rule4, rule5, rule6, rule7, rule8, rule9, rule10, rule11,
              rule12, rule13, rule14)
-    for number, rule in enumerate(rules, start=1):
-        if rule():
+    for number in range(1, LAST_RULE + 1):
+        if number <= len(rules) and rules[number - 1]():
+            return number
+        if unit_rule(number):
             return number
     return 0
 
@@ -277,6 +290,8 @@ class Attempt:
                 self.load(step)
             elif step.opcode == spec.OP_STORE:
                 self.store(step)
+            elif step.opcode in STEP_RUNNERS:
+                STEP_RUNNERS[step.opcode](self, step)
             else:
                 self.transform(step)
             if job is not None and self.number == 0:

@@ -33,7 +33,8 @@ def break_rule(rule, job, case, src, dst):
     elif rule == "05b":
         job.window = ((1 << 48) - 4096, 8)
     elif rule == "06":
-        job.steps[1][0] = (job.steps[1][0] & ~0xFF) | 0x20
+        # 0x26 follows the vector opcodes and names no operation
+        job.steps[1][0] = (job.steps[1][0] & ~0xFF) | 0x26
     elif rule == "06b":
         # opcode 0 is not in the opcode table
         job.steps[2][0] &= ~0xFF
