@@ -83,6 +83,7 @@ ci:
 
 -include dv/unit/*/unit.mk
 -include dv/tb/tb.mk
+-include dv/tb/vmu.mk
 -include dv/murphi/model.mk
 -include dv/mutants/mutants.mk
 -include dv/mutants/eqy/eqy.mk

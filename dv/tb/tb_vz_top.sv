@@ -9,6 +9,13 @@ module tb_vz_top;
 
   localparam realtime HalfPeriod = 1.389ns;
 
+  // the full scratchpad holds the 2^16 key switch, the reduced one builds faster
+`ifdef VZ_TB_FULL_SPAD
+  localparam vz_cfg_t TbCfg = VzDefaultCfg;
+`else
+  localparam vz_cfg_t TbCfg = VzSimCfg;
+`endif
+
   logic                    clk;
   logic                    rst_n;
   logic [1:0]              rst_sync;
@@ -38,7 +45,7 @@ module tb_vz_top;
   // ===========================================================================
 
   vz_top #(
-    .Cfg       (VzSimCfg),
+    .Cfg       (TbCfg),
     .apb_req_t (apb_req_t),
     .apb_rsp_t (apb_rsp_t),
     .axi_req_t (axi_req_t),

@@ -194,6 +194,7 @@ module vz_tb_axi_mem
         automatic addr_t beat_addr = reads[r_current].addr + addr_t'(64 * int'(reads[r_current].beat));
         if (!r_seen.exists(beat_addr)) r_seen[beat_addr] = cycle;
         watch_read(beat_addr, rsp_q.r.resp);
+        busy_beat(Port, beat_addr);
         reads[r_current].beat++;
         if (rsp_q.r.last) begin
           reads.delete(r_current);

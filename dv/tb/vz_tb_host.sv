@@ -359,6 +359,28 @@ module vz_tb_host
     if (wr == 0 || (need_both && rd == 0)) fail($sformatf("watch %0d had no traffic beside the job", index));
   endfunction
 
+  // R beats of the busy range per port over the cycles from its first to its last beat
+  function automatic void show_busy(int unsigned min_pct);
+    longint unsigned span = busy_last - busy_first + 1;
+    longint unsigned total = 0;
+    string           ports = "";
+    real             mean;
+    foreach (busy_beats[p]) begin
+      total += busy_beats[p];
+      ports = {ports, $sformatf(" %0.1f%%", 100.0 * real'(busy_beats[p]) / real'(span))};
+    end
+    if (total == 0) begin
+      fail("no R beat in the busy range");
+      return;
+    end
+    mean = 100.0 * real'(total) / real'(AxiPorts * span);
+    $display("[%0d] BUSY read ports over %0d cycles:%s, mean %0.1f%% (%0d beats, target %0d%%)",
+             cycle, span, ports, mean, total, min_pct);
+    if (mean < real'(min_pct)) begin
+      fail($sformatf("read ports busy %0.1f%% of cycles, below %0d%%", mean, min_pct));
+    end
+  endfunction
+
   // every burst in [low, high) taken exactly once, count bursts in all
   function automatic void check_write_once(addr_t low, addr_t high, int unsigned count);
     int unsigned seen = 0;
@@ -454,8 +476,10 @@ module vz_tb_host
       end
       "rlat": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
-        rlat_min = int'(a);
-        rlat_max = int'(b);
+        if (rlat_fixed == 0) begin
+          rlat_min = int'(a);
+          rlat_max = int'(b);
+        end
       end
       "blat": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
@@ -705,6 +729,15 @@ module vz_tb_host
           $display("[%0d] register %h reads %h", cycle, a[15:0], data);
         end
       end
+      "busy_range": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        busy_low  = addr_t'(a);
+        busy_high = addr_t'(b);
+      end
+      "busy_show": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        show_busy(int'(a));
+      end
       "cpl": run_completions();
       "faults": pop_faults();
       "faults_done": faults_done();
@@ -748,6 +781,11 @@ module vz_tb_host
     rst_no    = 1'b1;
     apb_req_o = '0;
     clear_software_state();
+    if ($value$plusargs("read_latency=%d", rlat_fixed) && rlat_fixed != 0) begin
+      rlat_min = rlat_fixed;
+      rlat_max = rlat_fixed;
+      $display("read latency fixed at %0d cycles", rlat_fixed);
+    end
     if (!$value$plusargs("case=%s", dir)) begin
       fail("no +case=<folder> given");
       test_done = 1'b1;

@@ -115,6 +115,7 @@ package vz_tb_pkg;
 
   int unsigned rlat_min   = 1;
   int unsigned rlat_max   = 200;
+  int unsigned rlat_fixed = 0;
   int unsigned blat_min   = 1;
   int unsigned blat_max   = 60;
   int unsigned bp_ar      = 20;
@@ -165,6 +166,13 @@ package vz_tb_pkg;
   longint unsigned ready_hold_until = 0;
   longint unsigned bursts_checked = 0;
   watch_t          watches[NumWatches] = '{default: '{default: '0}};
+
+  // read-port use over the R beats of one address range
+  addr_t           busy_low = '0;
+  addr_t           busy_high = '0;
+  longint unsigned busy_first = 0;
+  longint unsigned busy_last = 0;
+  longint unsigned busy_beats[AxiPorts] = '{default: 0};
 
   // fault injection into the design's RAMs and butterflies
   poke_t           spad_poke = '{default: '0};
@@ -437,6 +445,19 @@ package vz_tb_pkg;
                  cycle, i, addr, strb, shown - watches[i].err_cycle);
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Read-port use
+  // ===========================================================================
+
+  function automatic void busy_beat(int port, addr_t addr);
+    longint unsigned total = 0;
+    if (addr < busy_low || addr >= busy_high) return;
+    foreach (busy_beats[p]) total += busy_beats[p];
+    if (total == 0) busy_first = cycle;
+    busy_last = cycle;
+    busy_beats[port]++;
   endfunction
 
   // ===========================================================================
