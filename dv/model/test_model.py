@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from vzmodel import arith, desc, engine, ntt, spec  # noqa: E402
 from vzmodel.case import Case  # noqa: E402
+from test_aut_bcu import *  # noqa: E402,F401,F403
 
 Q_2_17 = 0xFFF00001
 RNG = np.random.default_rng(2024)

@@ -4,3 +4,6 @@
 
 from .case import Case, ModelError
 from .emit import generate
+
+# compute units beside the NTT register their steps and validation rules
+from . import aut, bcu

@@ -4,6 +4,7 @@
 
 from . import arith
 from . import spec
+from . import units
 
 # -----------------------------------------------------------------------------
 # Reserved-bit masks
@@ -184,6 +185,8 @@ class Step:
         if self.is_xfer:
             return bool((w[2] & ~XFER_W2_FIELDS) or (w[4] & ~HI16_FIELDS)
                         or (w[13] & ~HI16_FIELDS) or w[15])
+        if self.opcode in units.RESERVED:
+            return units.RESERVED[self.opcode](w)
         return False
 
 
