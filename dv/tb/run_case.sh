@@ -12,6 +12,10 @@ if ! PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=dv/model ${PYTHON:-python3} -m vzmodel
   echo "FAIL $name (model: $dir/model.log)"
   exit 1
 fi
+# cases on the full scratchpad run on the build beside this one
+if grep -q "^spad_rows 8000$" "$dir/script.txt"; then
+  bin="$(dirname "$bin")_full/$(basename "$bin")"
+fi
 "$bin" ${SIM_ARGS:-} +verilator+seed+"$seed" +case="$dir" > "$dir/sim.log" 2>&1
 if grep -q "^TB RESULT: PASS" "$dir/sim.log"; then
   echo "PASS $name"

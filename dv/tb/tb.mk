@@ -6,6 +6,7 @@ TB_DIR    := dv/tb
 TB_BUILD  := $(BUILD)/top
 TB_OBJ    := $(TB_BUILD)/obj
 TB_BIN    := $(TB_OBJ)/Vtb_vz_top
+TB_BIN_FULL := $(TB_OBJ)_full/Vtb_vz_top
 TB_LIST   := dv/tests/cases/top.list
 TB_KNOWN  := dv/tests/cases/known_failures.txt
 TB_PAR    ?= $(JOBS)
@@ -22,7 +23,7 @@ MODEL_DIR := dv/model
 # Testbench build, once for every case
 # ---------------------------------------------------------------------------
 
-tb-build: $(TB_BIN)
+tb-build: $(TB_BIN) $(TB_BIN_FULL)
 
 $(TB_BIN): $(TB_SRCS) $(TB_RTL)
 	@mkdir -p $(TB_OBJ)
@@ -30,11 +31,18 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL)
 	  -f $(RTL_F) $(TB_SRCS) > $(TB_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
+# the same testbench on the full scratchpad, for cases whose regions need it
+$(TB_BIN_FULL): $(TB_SRCS) $(TB_RTL)
+	@mkdir -p $(TB_OBJ)_full
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_vz_top -Mdir $(TB_OBJ)_full \
+	  -o Vtb_vz_top +define+VZ_TB_FULL_SPAD -f $(RTL_F) $(TB_SRCS) > $(TB_BUILD)/build_full.log 2>&1 \
+	  || { tail -40 $(TB_BUILD)/build_full.log; exit 1; }
+
 # ---------------------------------------------------------------------------
 # Cases: model files into $(TB_BUILD)/<case>/, then one simulation each
 # ---------------------------------------------------------------------------
 
-test-top: $(TB_BIN)
+test-top: $(TB_BIN) $(TB_BIN_FULL)
 	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
 	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
 	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/results.txt; \

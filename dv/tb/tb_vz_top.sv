@@ -38,7 +38,7 @@ module tb_vz_top;
   // ===========================================================================
 
   vz_top #(
-    .Cfg       (VzSimCfg),
+    .Cfg       (TbCfg),
     .apb_req_t (apb_req_t),
     .apb_rsp_t (apb_rsp_t),
     .axi_req_t (axi_req_t),

@@ -381,6 +381,29 @@ module vz_tb_host
              page, bank, row, mask);
   endtask
 
+  // first error of either probed unit once armed: both units busy then, and
+  // neither unit reading the scratchpad past the abort bound
+  function automatic void check_unit_abort(int unsigned bound);
+    if (!abort_seen) begin
+      fail("no compute-unit error seen, so the abort bound was not measured");
+      return;
+    end
+    for (int u = 0; u < NumProbes; u++) begin
+      probe_t p = probes[u];
+      $display("[%0d] UNIT ABORT probe %0d: busy at the error %0d, last read %0d cycles after it, busy released %0s%0d cycles after it",
+               cycle, u, p.busy_at_err, p.last_rd > abort_cycle ? p.last_rd - abort_cycle : 0,
+               p.busy_fell ? "" : "never, now ", p.busy_fell ? p.busy_fall - abort_cycle
+                                                             : cycle - abort_cycle);
+      if (!p.busy_at_err) fail($sformatf("probe %0d was not busy at the error", u));
+      if (p.late_rd != 0) begin
+        fail($sformatf("probe %0d: %0d scratchpad reads past the bound, the last %0d cycles after the error",
+                       u, p.late_rd, p.last_late_rd - abort_cycle));
+      end
+      if (!p.busy_fell) fail($sformatf("probe %0d still busy with the aborted job", u));
+    end
+    if (bound != AbortBound) fail($sformatf("abort bound %0d requested, testbench bound %0d", bound, AbortBound));
+  endfunction
+
   // ===========================================================================
   // End of test
   // ===========================================================================
@@ -651,6 +674,70 @@ module vz_tb_host
         bfly_force_cycles = int'(a);
         while (bfly_force_cycles != 0) @(cb);
         $display("[%0d] butterfly %0d output forced for %0d cycles", cycle, ForcedBfly, a);
+      end
+      "spad_rows": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (int'(a) != int'(TbCfg.SpadRows)) begin
+          fail($sformatf("case needs %0d scratchpad rows, this build has %0d", a, TbCfg.SpadRows));
+        end
+      end
+      "unit_wait": begin
+        longint unsigned start;
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          start = probes[int'(a)].rd_count;
+          while (probes[int'(a)].rd_count == start) @(cb);
+          $display("[%0d] probe %0d reads the scratchpad", cycle, a);
+        end
+      end
+      "unit_force": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          if (c < 64'(NumWatches)) watch_error(int'(c), $sformatf("probe %0d forced", a));
+          probes_armed = 1'b1;
+          unit_force_cycles[int'(a)] = int'(b);
+          while (unit_force_cycles[int'(a)] != 0) @(cb);
+          $display("[%0d] probe %0d datapath forced for %0d cycles", cycle, a, b);
+        end
+      end
+      "unit_active": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else if (probes[int'(a)].rd_count == 0 || cycle - probes[int'(a)].last_rd > b) begin
+          fail($sformatf("probe %0d last read the scratchpad %0d cycles ago, expected within %0d", a,
+                         cycle - probes[int'(a)].last_rd, b));
+        end else begin
+          $display("[%0d] probe %0d read the scratchpad %0d cycles ago", cycle, a,
+                   cycle - probes[int'(a)].last_rd);
+        end
+      end
+      "unit_abort_check": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        check_unit_abort(int'(a));
+      end
+      "const_done_wait": begin
+        longint unsigned start = const_done_count;
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          while (const_done_count == start) @(cb);
+          $display("[%0d] constant block landed", cycle);
+        end
+      end
+      "const_flip": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          const_poke = '{valid: 1'b1, bank: 0, row: int'(a), mask: b[CodeW-1:0]};
+          while (const_poke.valid) @(cb);
+          $display("[%0d] constant word %0d flipped by %h", cycle, a, b[CodeW-1:0]);
+        end
       end
       "spad_flip": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));

@@ -10,6 +10,13 @@ package vz_tb_pkg;
   // Types
   // ===========================================================================
 
+  // the full scratchpad for cases whose regions need it
+`ifdef VZ_TB_FULL_SPAD
+  localparam vz_cfg_t TbCfg = VzDefaultCfg;
+`else
+  localparam vz_cfg_t TbCfg = VzSimCfg;
+`endif
+
   localparam int unsigned BeatAddrW = AxiAddrW - 6;
   localparam int unsigned FaultW    = 5 * WordW;
   localparam int unsigned MaxShown  = 40;
@@ -93,6 +100,19 @@ package vz_tb_pkg;
     longint unsigned snap_cycle;
   } watch_t;
 
+  // scratchpad activity, busy and error timing of one compute unit
+  typedef struct {
+    longint unsigned rd_count;
+    longint unsigned last_rd;
+    bit              err_seen;
+    longint unsigned err_cycle;
+    bit              busy_at_err;
+    bit              busy_fell;
+    longint unsigned busy_fall;
+    longint unsigned late_rd;
+    longint unsigned last_late_rd;
+  } probe_t;
+
   // scratchpad or seed-table word poked between clock edges
   typedef struct {
     bit              valid;
@@ -132,6 +152,12 @@ package vz_tb_pkg;
   localparam int unsigned AbortBound = 64;
   localparam int unsigned ForcedBfly = 5;
 
+  // compute units the testbench probes: 0 automorphism, 1 basis conversion
+  localparam int unsigned NumProbes = 2;
+  localparam int unsigned ProbeAut  = 0;
+  localparam int unsigned ProbeBcu  = 1;
+  localparam bit          ProbesPresent = 1'b0;
+
   inject_t     injects[$];
   range_t      write_ranges[$];
   ring_t       cpl_rings[$];
@@ -170,6 +196,13 @@ package vz_tb_pkg;
   poke_t           spad_poke = '{default: '0};
   poke_t           seed_poke = '{default: '0};
   int unsigned     bfly_force_cycles = 0;
+  probe_t          probes[NumProbes] = '{default: '{default: '0}};
+  int unsigned     unit_force_cycles[NumProbes] = '{default: 0};
+  bit              probes_armed = 1'b0;
+  bit              abort_seen = 1'b0;
+  longint unsigned abort_cycle = 0;
+  longint unsigned const_done_count = 0;
+  poke_t           const_poke = '{default: '0};
   longint unsigned bfly_changes = 0;
   bit              test_done = 1'b0;
   bit              powered = 1'b0;

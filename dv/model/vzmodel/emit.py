@@ -153,6 +153,7 @@ def standard_program(script, case, out):
 
 def declarations(script, case, out):
     script.add("timeout", case.timeout)
+    script.add("spad_rows", case.spad_rows)
     script.add("rlat", *case.read_latency)
     script.add("blat", *case.write_latency)
     script.add("bp", *case.backpressure)

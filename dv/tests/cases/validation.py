@@ -38,9 +38,11 @@ def break_rule(rule, job, case, src, dst):
         # opcode 0 is not in the opcode table
         job.steps[2][0] &= ~0xFF
     elif rule == "06c":
-        # automorphism by 2N-1: the automorphism unit is not in this build
-        job.steps[1][0] = (job.steps[1][0] & ~0xFF) | 0x30
-        job.steps[1][2] = 2 * (1 << job.log_n) - 1
+        # 0x31 follows the automorphism opcode and names no operation
+        job.steps[1][0] = (job.steps[1][0] & ~0xFF) | 0x31
+    elif rule == "06d":
+        # 0x43 follows the basis conversion opcodes
+        job.steps[1][0] = (job.steps[1][0] & ~0xFF) | 0x43
     elif rule == "07":
         job.steps[1][1] = (job.steps[1][1] & ~0x7F) | 65
     elif rule == "08":

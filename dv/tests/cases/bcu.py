@@ -1,0 +1,312 @@
+# =============================================================================
+# bcu.py : basis conversion steps, constant blocks and their errors
+# =============================================================================
+
+import numpy as np
+
+from vzmodel import Case
+from vzmodel import aut
+from vzmodel import bcu
+from vzmodel import emit
+from vzmodel import spec
+from vzmodel.arith import ntt_primes
+from vzmodel.engine import Abort
+
+LARGEST_Q_2_17 = 0xFFF00001
+
+# unit numbers of the testbench's compute-unit probes
+PROBE_AUT = 0
+PROBE_BCU = 1
+NO_WATCH = 0xFF
+ABORT_BOUND = 64
+
+# constant word flipped by the testbench, in the last target's row so it is
+# read after the block has landed
+TWO_BITS = (1 << 3) | (1 << 20)
+
+
+# -----------------------------------------------------------------------------
+# Moduli and steps
+# -----------------------------------------------------------------------------
+
+def moduli(case, log_n, count, first=0, last=None):
+    """count moduli from index first on; `last` replaces the final one."""
+    primes = ntt_primes(log_n, count + 1, skip=1)
+    if last is None:
+        primes = primes[:count]
+    else:
+        primes = [q for q in primes if q != last][:count - 1] + [last]
+    for index, q in enumerate(primes):
+        case.modulus(first + index, q, choice=2 * (index % 8) + 1)
+    return primes
+
+
+def ext_job(case, queue, sources, targets, log_n=12, **kwargs):
+    """LOAD of the sources, BCU_EXT into the targets, STORE of the results and of
+    the scaled sources. Sources use moduli 0..S-1, targets S..S+T-1."""
+    primes = [case.moduli[index].q for index in range(sources + targets)]
+    src_mods = list(range(sources))
+    dst_mods = list(range(sources, sources + targets))
+    src = case.limbs(log_n, src_mods)
+    dst = case.out_limbs(log_n, dst_mods)
+    scaled = case.out_limbs(log_n, src_mods)
+    consts = bcu.ext_constants(primes[:sources], primes[sources:])
+    addr = bcu.place_block(case, consts, sources, log_n)
+    job = queue.job(log_n=log_n, region_slots=2 * sources + targets,
+                    window=Case.window_of(dst, scaled), **kwargs)
+    load = job.load(src, slot=0)
+    ext = bcu.add(job, spec.OP_BCU_EXT, targets, sources, 0, sources, addr,
+                  slot_tmp=sources + targets, src_count=sources, src_mod=0, producer=load,
+                  sync_whole=True)
+    job.store(dst, slot=sources, producer=ext)
+    job.store(scaled, slot=sources + targets, producer=ext, sync_whole=True)
+    return job, src, dst, addr
+
+
+def rescale_job(case, queue, count, log_n, fill="random"):
+    """LOAD of count limbs over moduli 0..L-1, BCU_RESCALE and STORE of L-1 limbs."""
+    qs = [case.moduli[index].q for index in range(count)]
+    mods = list(range(count))
+    src = case.limbs(log_n, mods, fill=fill)
+    dst = case.out_limbs(log_n, mods[:-1])
+    addr = bcu.place_block(case, bcu.rescale_constants(qs), 0, log_n)
+    job = queue.job(log_n=log_n, region_slots=2 * count - 1, window=Case.window_of(dst))
+    load = job.load(src, slot=0)
+    step = bcu.add(job, spec.OP_BCU_RESCALE, count, 0, 0, count, addr, producer=load,
+                   sync_whole=True)
+    job.store(dst, slot=count, producer=step)
+    return job, src, dst
+
+
+def lincomb_job(case, queue, sources, targets):
+    table = [[int(c) for c in case.rng.integers(0, 1 << 32, sources)] for _ in range(targets)]
+    addends = [0xFFFFFFFF, 0] + [int(a) for a in case.rng.integers(0, 1 << 32, targets - 2)]
+    src = case.limbs(12, list(range(sources)))
+    dst = case.out_limbs(12, list(range(sources, sources + targets)))
+    addr = bcu.place_block(case, bcu.lincomb_constants(table, addends), sources, 12)
+    job = queue.job(log_n=12, region_slots=sources + targets, window=Case.window_of(dst))
+    load = job.load(src, slot=0)
+    step = bcu.add(job, spec.OP_BCU_LINCOMB, targets, sources, 0, sources, addr,
+                   src_count=sources, producer=load, sync_whole=True)
+    job.store(dst, slot=sources, producer=step)
+    return job, src, dst
+
+
+def ntt_job(queue, src, dst):
+    count = src.count
+    job = queue.job(log_n=src.log_n, region_slots=3 * count, window=Case.window_of(dst))
+    load = job.load(src, slot=0)
+    transform = job.ntt(count, src.mods[0], 0, count, 2 * count, producer=load)
+    job.store(dst, slot=count, producer=transform)
+    return job
+
+
+# -----------------------------------------------------------------------------
+# Host programs
+# -----------------------------------------------------------------------------
+
+def const_ded_program(retried_burst, word):
+    """Queue 1's conversion starts once queue 0's job has taken its write error
+    and retries; the constant word goes bad once the block has landed."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("wait_bdone", retried_burst, 1)
+        script.add("doorbell", 1, 1, 1)
+        script.add("const_done_wait")
+        script.add("const_flip", word, TWO_BITS)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def lane_program(src, cycles):
+    def program(script, case, out):
+        emit.setup(script, case)
+        emit.doorbells(script, case)
+        script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
+        script.add("unit_wait", PROBE_BCU)
+        script.add("unit_force", PROBE_BCU, cycles, NO_WATCH)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def both_busy_program(src, dst_ranges, forced):
+    """Both units run steps of the job when one of them is forced; the job's
+    memory traffic and both units' scratchpad requests must stop within the
+    bound."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        low = min(r[0] for r in dst_ranges)
+        high = max(r[1] for r in dst_ranges)
+        script.add("watch", 0, src.addr, src.end, low, high)
+        emit.doorbells(script, case)
+        script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
+        script.add("unit_wait", PROBE_BCU)
+        script.add("unit_wait", PROBE_AUT)
+        script.add("unit_force", forced, 20, 0)
+        script.add("cpl")
+        script.add("abort_check", 0)
+        script.add("unit_abort_check", ABORT_BOUND)
+        emit.finish(script, case, out)
+
+    return program
+
+
+# -----------------------------------------------------------------------------
+# Validation: the rejected job, a good one, and one that depends on both
+# -----------------------------------------------------------------------------
+
+def validation(case, rule):
+    moduli(case, 12, 4)
+    queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+    bad, _, dst, addr = ext_job(case, queue, 2, 2)
+    ext_job(case, queue, 2, 2)
+    ext_job(case, queue, 2, 2, wait_prev=True)
+    record = bad.steps[1]
+    if rule == "rule19_src0":
+        record[3] &= ~0x7F
+    elif rule == "rule19_rescale_src":
+        record[0] = (record[0] & ~0xFF) | spec.OP_BCU_RESCALE
+        record[2] = 0 | (2 << 8)
+    elif rule == "rule19_out_in":
+        record[2] = (record[2] & ~0xFF00) | (1 << 8)
+    elif rule == "rule19_tmp_out":
+        record[2] = (record[2] & ~0xFF0000) | (3 << 16)
+    elif rule == "rule19_src_mod":
+        # sources from modulus 40 on, which the host never writes
+        record[3] = (record[3] & ~0x3F0000) | (40 << 16)
+    elif rule == "rule20":
+        # a rescale of one limb, its constant block empty
+        record[0] = (record[0] & ~0xFF) | spec.OP_BCU_RESCALE
+        record[1] = (record[1] & ~0x7F) | 1
+        record[2] = 0 | (1 << 8)
+        record[3] = 0
+    elif rule == "rule21":
+        record[0] &= ~(1 << 13)
+    elif rule == "rule17_align":
+        record[4] += 64
+    elif rule == "rule17_window":
+        bad.window = (min(dst.addr, addr), (max(dst.end, addr + 2048) - min(dst.addr, addr)) // 1024)
+    elif rule == "rule15":
+        record[2] = (record[2] & ~0xFF0000) | (5 << 16)
+    elif rule == "rule19_over_20":
+        # a rescale of one limb with a source count: rule 19 comes first
+        record[0] = (record[0] & ~0xFF) | spec.OP_BCU_RESCALE
+        record[1] = (record[1] & ~0x7F) | 1
+        record[2] = 0 | (1 << 8)
+    else:
+        raise ValueError("unknown variant %s" % rule)
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def build(variant, seed):
+    full = variant == "ext_24_36"
+    case = Case("bcu:%s" % variant, seed,
+                spad_rows=spec.FULL_SPAD_ROWS if full else spec.SIM_SPAD_ROWS)
+    queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+
+    if variant.startswith("ext_"):
+        # 24 sources to 36 targets take 84 slots of 2^12, past the 64 of the
+        # simulation scratchpad, so that case runs on the full one
+        sources, targets = (int(part) for part in variant.split("_")[1:3])
+        moduli(case, 12, sources + targets)
+        ext_job(case, queue, sources, targets)
+        case.timeout = 600_000
+
+    elif variant == "rescale_qm1_4k":
+        moduli(case, 12, 12, last=LARGEST_Q_2_17)
+        rescale_job(case, queue, 12, 12, fill="qm1")
+
+    elif variant == "rescale_qm1_64k":
+        moduli(case, 16, 2, last=LARGEST_Q_2_17)
+        rescale_job(case, queue, 2, 16, fill="qm1")
+        case.timeout = 400_000
+
+    elif variant == "rescale_random_4k":
+        # the largest prime kept, a smaller one dropped
+        moduli(case, 12, 5)
+        if LARGEST_Q_2_17 not in [mod.q for mod in case.moduli.values()]:
+            case.modulus(0, LARGEST_Q_2_17)
+        rescale_job(case, queue, 5, 12)
+
+    elif variant == "rescale_random_64k":
+        moduli(case, 16, 2, last=LARGEST_Q_2_17)
+        rescale_job(case, queue, 2, 16)
+        case.timeout = 400_000
+
+    elif variant == "lincomb":
+        moduli(case, 12, 10)
+        lincomb_job(case, queue, 6, 4)
+
+    elif variant == "const_slverr":
+        moduli(case, 12, 6)
+        _, _, _, addr = ext_job(case, queue, 3, 3)
+        case.read_error(addr + 2 * spec.BEAT_BYTES, spec.RESP_SLVERR, 1)
+
+    elif variant == "const_ded_retry":
+        moduli(case, 12, 8)
+        dst = case.out_limbs(12, [0, 1, 2, 3, 4, 5])
+        ntt_job(queue, case.limbs(12, [0, 1, 2, 3, 4, 5]), dst)
+        case.write_error(dst.addr, spec.RESP_SLVERR, 1)
+        other = case.queue(1, dr_size_log=2, cr_size_log=2)
+        job, _, _, _ = ext_job(case, other, 4, 4)
+        # C[3][2], read for the last target only
+        word = 4 + 3 * 4 + 2
+        bcu.const_flip(job, 1, word)
+        case.program = const_ded_program(dst.addr, word)
+
+    elif variant == "lane_residue":
+        moduli(case, 12, 8)
+        job, src, _, _ = ext_job(case, queue, 4, 4)
+        # the limb that the force hits depends on timing
+        job.forced_abort = Abort(spec.CAUSE_RESIDUE, 1, None, unit=spec.UNIT_BCU)
+        job.forced_attempts = 1
+        case.program = lane_program(src, 40)
+
+    elif variant in ("abort_both_aut", "abort_both_bcu"):
+        # one job keeps both units busy: a long BCU_EXT beside a chain of
+        # automorphisms, each step waiting on the whole LOAD
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        moduli(case, 12, 24)
+        sources = 12
+        src = case.limbs(12, list(range(sources)))
+        dst = case.out_limbs(12, list(range(sources, 2 * sources)))
+        permuted = case.out_limbs(12, list(range(sources)))
+        primes = [case.moduli[index].q for index in range(2 * sources)]
+        addr = bcu.place_block(case, bcu.ext_constants(primes[:sources], primes[sources:]),
+                               sources, 12)
+        job = queue.job(log_n=12, region_slots=60, window=Case.window_of(dst, permuted))
+        load = job.load(src, slot=0)
+        ext = bcu.add(job, spec.OP_BCU_EXT, sources, sources, 0, 12, addr, slot_tmp=24,
+                      src_count=sources, src_mod=0, producer=load, sync_whole=True)
+        previous = load
+        slots = (0, 36, 48)
+        for number in range(7):
+            slot_in = slots[0] if number == 0 else slots[1 + (number + 1) % 2]
+            slot_out = slots[1 + number % 2]
+            previous = aut.add(job, sources, 0, slot_in, slot_out, 2 * 4096 - 1,
+                               producer=previous, sync_whole=number == 0)
+        job.store(permuted, slot=slot_out, producer=previous)
+        job.store(dst, slot=12, producer=ext)
+        forced = PROBE_AUT if variant == "abort_both_aut" else PROBE_BCU
+        unit = spec.UNIT_AUT if forced == PROBE_AUT else spec.UNIT_BCU
+        # the step and limb that the force hits depend on timing
+        job.forced_abort = Abort(spec.CAUSE_RESIDUE, None, None, unit=unit)
+        case.program = both_busy_program(src, [(dst.addr, dst.end), (permuted.addr, permuted.end)],
+                                         forced)
+        case.timeout = 400_000
+
+    elif variant.startswith("rule"):
+        validation(case, variant)
+
+    else:
+        raise ValueError("unknown variant %s" % variant)
+    return case
