@@ -116,6 +116,8 @@ def const_ded_program(retried_burst, word):
         script.add("doorbell", 1, 1, 1)
         script.add("const_done_wait")
         script.add("const_flip", word, TWO_BITS)
+        # queue 0's retry has not completed yet
+        script.rd(spec.queue_reg(0, spec.Q_CR_TAIL), 0, 0xFFFF)
         emit.finish(script, case, out)
 
     return program
