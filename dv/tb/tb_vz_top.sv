@@ -9,13 +9,6 @@ module tb_vz_top;
 
   localparam realtime HalfPeriod = 1.389ns;
 
-  // the full scratchpad holds the 2^16 key switch, the reduced one builds faster
-`ifdef VZ_TB_FULL_SPAD
-  localparam vz_cfg_t TbCfg = VzDefaultCfg;
-`else
-  localparam vz_cfg_t TbCfg = VzSimCfg;
-`endif
-
   logic                    clk;
   logic                    rst_n;
   logic [1:0]              rst_sync;

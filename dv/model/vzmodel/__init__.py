@@ -5,5 +5,5 @@
 from .case import Case, ModelError
 from .emit import generate
 
-# units that register their steps and rules with the engine
-from . import vmu
+# compute units beside the NTT register their steps and validation rules
+from . import aut, bcu, vmu

@@ -8,16 +8,10 @@ from . import arith
 from . import desc
 from . import ntt
 from . import spec
+from . import units
 from .case import ModelError
 
 FULL = 0xFFFFFFFF
-LAST_RULE = 21
-
-# Units modelled in files of their own register here when the package is
-# imported: step runners by opcode, and rule checks called as
-# check(number, header, step, moduli, invalid) for every rule number.
-STEP_RUNNERS = {}
-UNIT_RULES = []
 
 # unit that reports each job cause, None where the specification leaves it open
 CAUSE_UNIT = {
@@ -155,22 +149,25 @@ def validate(header, moduli, spad_words, invalid=()):
         return hdr.window_base % 1024 != 0 or hdr.window[1] > (1 << 48)
 
     def rule6():
-        return any(step.opcode not in spec.OPS_IN_BUILD for step in steps)
+        return any(step.opcode not in spec.OPS_IN_BUILD and step.opcode not in units.STEPS
+                   for step in steps)
 
     def rule7():
         return any(step.limb_count == 0 or step.limb_count > spec.MAX_LIMBS for step in steps)
 
-    def rule8():
-        for step in steps:
-            last = step.first_mod + step.limb_count - 1
-            if last >= spec.NUM_MODULI:
+    def modulus_fails(first, count):
+        last = first + count - 1
+        if last >= spec.NUM_MODULI:
+            return True
+        for index in range(first, last + 1):
+            mod = moduli.get(index)
+            if (mod is None or not mod.table_valid or index in invalid
+                    or mod.max_log_n < hdr.log_n):
                 return True
-            for index in range(step.first_mod, last + 1):
-                mod = moduli.get(index)
-                if (mod is None or not mod.table_valid or index in invalid
-                        or mod.max_log_n < hdr.log_n):
-                    return True
         return False
+
+    def rule8():
+        return any(modulus_fails(step.first_mod, step.limb_count) for step in steps)
 
     def rule9():
         return any(step.has_producer and step.producer >= step.index for step in steps)
@@ -233,18 +230,12 @@ def validate(header, moduli, spad_words, invalid=()):
         return any(step.opcode == spec.OP_LOAD and _overlap(step.extent, hdr.window)
                    for step in steps)
 
-    def unit_rule(number):
-        return any(check(number, hdr, step, moduli, invalid)
-                   for check in UNIT_RULES for step in steps)
-
     rules = (rule1, rule2, rule3, rule4, rule5, rule6, rule7, rule8, rule9, rule10, rule11,
              rule12, rule13, rule14)
-    for number in range(1, LAST_RULE + 1):
-        if number <= len(rules) and rules[number - 1]():
+    for number, rule in enumerate(rules, start=1):
+        if rule():
             return number
-        if unit_rule(number):
-            return number
-    return 0
+    return units.run_rules(units.Context(hdr, steps, modulus_fails), len(rules) + 1)
 
 
 # -----------------------------------------------------------------------------
@@ -290,8 +281,8 @@ class Attempt:
                 self.load(step)
             elif step.opcode == spec.OP_STORE:
                 self.store(step)
-            elif step.opcode in STEP_RUNNERS:
-                STEP_RUNNERS[step.opcode](self, step)
+            elif step.opcode in units.STEPS:
+                units.STEPS[step.opcode](self, step)
             else:
                 self.transform(step)
             if job is not None and self.number == 0:

@@ -4,10 +4,9 @@
 
 import numpy as np
 
-from . import arith
 from . import desc
-from . import engine
 from . import spec
+from . import units
 from .case import ModelError
 from .engine import Abort
 
@@ -299,27 +298,29 @@ def const_block(case, mods, log_n, constants=None, addr=None):
 # Validation
 # -----------------------------------------------------------------------------
 
-def _overlap(a, b):
-    return a[0] < a[1] and b[0] < b[1] and a[0] < b[1] and b[0] < a[1]
+def reserved(words):
+    """Reserved bits, and named fields that the opcode does not use, TERMS aside."""
+    f = Fields(desc.Step(0, words))
+    return bool((words[3] & ~W3_FIELDS) or (words[5] & ~0xFFFF) or (words[6] & ~W6_FIELDS)
+                or any(words[7:16]) or f.unused_fields_set())
 
 
-def rule(number, hdr, step, moduli, invalid):
-    if step.opcode not in spec.OPS_VMU:
-        return False
-    f = Fields(step)
-    w = step.words
+def _vector_steps(context):
+    return [Fields(step) for step in context.steps if step.opcode in spec.OPS_VMU]
 
-    if number == 13:
-        return bool((w[3] & ~W3_FIELDS) or (w[5] & ~0xFFFF) or (w[6] & ~W6_FIELDS) or any(w[7:16])
-                    or f.unused_fields_set())
 
-    if number == 15:
+def rule15(context):
+    for f in _vector_steps(context):
         ranges = f.operand_ranges() + f.result_ranges()
         if f.opcode == spec.OP_VMU_MAC_KEY:
             ranges.append(f.ring_range())
-        return any(high > hdr.region_slots for _, high in ranges)
+        if any(high > context.hdr.region_slots for _, high in ranges):
+            return True
+    return False
 
-    if number == 16:
+
+def rule16(context):
+    for f in _vector_steps(context):
         if f.opcode in WITH_TERMS and f.terms == 0:
             return True
         if f.opcode not in WITH_TERMS and f.terms != 0:
@@ -327,22 +328,28 @@ def rule(number, hdr, step, moduli, invalid):
         if f.opcode == spec.OP_VMU_MAC_KEY:
             ring = f.ring_range()
             out, out2 = f.result_ranges()
-            return (f.key_slots == 0 or any(_overlap(ring, r) for r in f.operand_ranges())
-                    or _overlap(ring, out) or _overlap(ring, out2) or _overlap(out, out2))
-        return False
+            if (f.key_slots == 0 or any(units.overlap(ring, r) for r in f.operand_ranges())
+                    or units.overlap(ring, out) or units.overlap(ring, out2)
+                    or units.overlap(out, out2)):
+                return True
+    return False
 
-    if number == 17:
+
+def rule17(context):
+    for f in _vector_steps(context):
         if f.opcode not in WITH_SOURCE:
-            return False
+            continue
         if f.src_addr % spec.BURST_BYTES:
             return True
-        extent = f.source_extent(hdr.log_n)
-        return extent[1] > (1 << 48) or _overlap(extent, hdr.window)
-
-    if number == 21:
-        return f.opcode in WITH_TERMS and step.has_producer and not step.sync_whole
-
+        extent = f.source_extent(context.hdr.log_n)
+        if extent[1] > (1 << 48) or units.overlap(extent, context.hdr.window):
+            return True
     return False
+
+
+def rule21(context):
+    return any(f.opcode in WITH_TERMS and f.step.has_producer and not f.step.sync_whole
+               for f in _vector_steps(context))
 
 
 # -----------------------------------------------------------------------------
@@ -424,7 +431,7 @@ def fetch_key_limb(attempt, step, f, limb):
 def _check_overlaps(attempt, step, f):
     for result in f.result_ranges():
         for operand in f.operand_ranges():
-            if _overlap(result, operand) and result != operand:
+            if units.overlap(result, operand) and result != operand:
                 raise ModelError("job %#x step %d: result slots %s overlap operand slots %s"
                                  % (attempt.hdr.job_tag, step.index, result, operand))
 
@@ -486,6 +493,8 @@ def run(attempt, step):
         _result(attempt, f.slot_out + limb, out)
 
 
-for _opcode in spec.OPS_VMU:
-    engine.STEP_RUNNERS[_opcode] = run
-engine.UNIT_RULES.append(rule)
+units.register_step(spec.OPS_VMU, run, reserved)
+units.register_rule(15, rule15)
+units.register_rule(16, rule16)
+units.register_rule(17, rule17)
+units.register_rule(21, rule21)
