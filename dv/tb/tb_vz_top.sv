@@ -118,6 +118,24 @@ module tb_vz_top;
     end
   end
 
+  // rows reaching the vector lanes, so a case can tell when a vector step runs
+  always @(posedge clk) begin
+    if (dut.u_vmu.in_valid_q) lane_rows++;
+  end
+
+  // one lane register of the vector unit, after its residue was predicted, is held wrong
+  always @(negedge clk) begin
+    if (lane_force_cycles != 0) begin
+      force dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value[3] = 1'b1;
+      force dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value[4] = 1'b0;
+      lane_force_cycles--;
+      if (lane_force_cycles == 0) begin
+        release dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value[3];
+        release dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value[4];
+      end
+    end
+  end
+
   // ===========================================================================
   // Cycle count, watchdog and end of test
   // ===========================================================================

@@ -26,7 +26,7 @@ perf-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
 	$(call run_key_list,$(KEY_PERF_LIST),+read_latency=$(PERF_LATENCY),keyswitch_perf); \
 	status=$$?; \
 	for log in $(TB_BUILD)/vmu_perf_d*/sim.log; do \
-	  printf '%s: ' $$(basename $$(dirname $$log)); \
-	  grep -h 'BUSY' $$log | sed 's/^\[[0-9]*\] //' || echo 'no measurement'; \
+	  line=$$(grep -h 'BUSY' $$log | sed 's/^\[[0-9]*\] //'); \
+	  echo "$$(basename $$(dirname $$log)): $${line:-no measurement}"; \
 	done; \
 	exit $$status

@@ -763,6 +763,17 @@ module vz_tb_host
           $display("[%0d] constant word %0d flipped by %h", cycle, a, b[CodeW-1:0]);
         end
       end
+      "wait_lanes": begin
+        longint unsigned start = lane_rows;
+        while (lane_rows == start) @(cb);
+        $display("[%0d] rows reach the vector lanes", cycle);
+      end
+      "force_lane": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        lane_force_cycles = int'(a);
+        while (lane_force_cycles != 0) @(cb);
+        $display("[%0d] vector lane %0d register forced for %0d cycles", cycle, ForcedLane, a);
+      end
       "spad_flip": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
         poke_spad(int'(a), b[RelAddrW-1:0], c[CodeW-1:0]);

@@ -152,6 +152,7 @@ package vz_tb_pkg;
   localparam int unsigned NumWatches = 4;
   localparam int unsigned AbortBound = 64;
   localparam int unsigned ForcedBfly = 5;
+  localparam int unsigned ForcedLane = 37;
 
   // compute units the testbench probes: 0 automorphism, 1 basis conversion
   localparam int unsigned NumProbes = 2;
@@ -204,6 +205,8 @@ package vz_tb_pkg;
   poke_t           spad_poke = '{default: '0};
   poke_t           seed_poke = '{default: '0};
   int unsigned     bfly_force_cycles = 0;
+  int unsigned     lane_force_cycles = 0;
+  longint unsigned lane_rows = 0;
   probe_t          probes[NumProbes] = '{default: '{default: '0}};
   int unsigned     unit_force_cycles[NumProbes] = '{default: 0};
   bit              probes_armed = 1'b0;

@@ -9,11 +9,13 @@ from vzmodel import emit
 from vzmodel import spec
 from vzmodel import vmu
 from vzmodel.arith import ntt_primes
+from vzmodel.engine import Abort
 
 LARGEST_Q_2_17 = 0xFFF00001
 TWO_OPERAND = {"add": vmu.add, "sub": vmu.sub, "mul": vmu.mul}
 BUSY_TARGET = 85
 RESET_HOLD = 5
+LANE_FORCE_CYCLES = 30
 # a 2^12 limb at one cycle in eight of the read side, plus memory latency
 WDOG_BESIDE_COMPUTE = 8 * 4096 // 64 + 1024
 
@@ -179,6 +181,15 @@ def transfer_job(case, queue, log_n, mods, wdog_budget):
 # Host programs
 # -----------------------------------------------------------------------------
 
+def lane_force_program(script, case, out):
+    """A lane register is held wrong while the first rows of the step pass."""
+    emit.setup(script, case)
+    emit.doorbells(script, case)
+    script.add("wait_lanes")
+    script.add("force_lane", LANE_FORCE_CYCLES)
+    emit.finish(script, case, out)
+
+
 def beside_program(operand_b):
     """The other queue is rung once the vector job has loaded its operands."""
 
@@ -191,7 +202,6 @@ def beside_program(operand_b):
         emit.finish(script, case, out)
 
     return program
-
 
 
 def busy_program(keys):
@@ -406,6 +416,16 @@ def build(variant, seed):
     elif variant == "key_reset":
         _, keys = mac_key_job(case, queue, 13, moduli(case, 13, 3), 2, 1)
         case.program = key_reset_program(keys)
+        case.timeout = 100_000
+
+    elif variant == "residue_lane":
+        # DR-9: a residue error in a vector lane, cleared by the retry; the
+        # limb that the force hits depends on timing
+        job = two_operand_job(case, queue, "add", 12, moduli(case, 12, 4), in_place=False)
+        job.forced_abort = Abort(spec.CAUSE_RESIDUE, 2, None, unit=spec.UNIT_VMU)
+        job.forced_attempts = 1
+        case.program = lane_force_program
+        case.timeout = 100_000
 
     elif variant == "store_beside_mul":
         # DR-16: another queue's LOAD and STORE beside twelve products of
