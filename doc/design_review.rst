@@ -50,14 +50,18 @@ list of the README.
        capped read-port use at 4d/(4d+2).
      - R skid FIFO of at least 8 beats per port, load write client draining
        two beats per port per cycle.
-     - pending: vector unit not built
+     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), failing: the read
+       ports are busy 60.1%, 64.9% and 66.8% of the key inner product with
+       one, two and three digits at 200-cycle latency, target 85% (known
+       issue)
    * - DR-4
      - high
      - Four key-switch jobs whose key streams were separate steps held all
        load contexts and deadlocked.
      - Key streams and constant blocks started by their consumer in reserved
        contexts.
-     - pending: vector and basis conversion units not built
+     - ``make test-top`` (vmu:keyswitch_four, four 2^12 key switches in four
+       queues at once)
    * - DR-5
      - high
      - An in-place NTT with an odd pass count ended in the temporary slot.
@@ -93,7 +97,9 @@ list of the README.
        checked.
      - Residue code carried beside every word and checked on every add,
        subtract and multiply.
-     - ``make test-ntt`` (fault on a last-stage adder output)
+     - ``make test-ntt`` (fault on a last-stage adder output), ``make
+       test-top`` (vmu:residue_lane, a vector lane register forced after its
+       residue was predicted, detected and retried)
    * - DR-10
      - medium
      - The watchdog counted from dispatch, so a small job queued behind a

@@ -94,6 +94,7 @@ Each figure below names the make target that measured it.
 | Scratchpad longest wait for a grant | bounded | 3 cycles | `make test-spad` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
+| Read ports busy in the key inner product, 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 60.1%, 64.9%, 66.8% | `make perf-keyswitch` |
 | Top-level cases against the reference model | | 85 passed, 0 failed, 3 known failures (listed below) | `make test-top` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% each | lines 4,046 of 4,046 (100%), branches 1,207 of 1,210 (99.8%) | `make coverage` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 passed, 0 failed | `make formal` |
@@ -103,10 +104,14 @@ Each figure below names the make target that measured it.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* The vector unit, the automorphism unit and the basis conversion unit are
-  not built. Their opcodes fail validation rule 6, the load engine has no
-  key-stream or constant-block context, and the key inner product target
-  (read ports busy at least 85% of cycles) is not measured.
+* The automorphism unit and the basis conversion unit are not built, and
+  their opcodes fail validation rule 6.
+* The key inner product misses its read-port target: with one, two and
+  three digits at 200-cycle latency the four read ports are busy 60.1%,
+  64.9% and 66.8% of the cycles (`vmu:perf_d1` to `perf_d3`, `make
+  perf-keyswitch`), against 85%. The validation rules of vector records
+  (15, 16, 17 and 21) are not built, so the `vmu:rule_*` cases of `make
+  test-top` fail; all of them stay in their lists as known failures.
 * NTT throughput beside transfers of another job misses the 90% target: a
   2^13 NTT job keeps 53% of its solo rate beside a LOAD and a STORE
   (`perf:ntt_load_store`) and 65% beside a STORE (`perf:ntt_store`), both
