@@ -6,6 +6,7 @@ TB_DIR    := dv/tb
 TB_BUILD  := $(BUILD)/top
 TB_OBJ    := $(TB_BUILD)/obj
 TB_BIN    := $(TB_OBJ)/Vtb_vz_top
+TB_BIN_FULL := $(TB_OBJ)_full/Vtb_vz_top
 TB_LIST   := dv/tests/cases/top.list
 TB_KNOWN  := dv/tests/cases/known_failures.txt
 TB_PAR    ?= $(JOBS)
@@ -15,14 +16,16 @@ TB_SRCS   := $(TB_DIR)/vz_tb_pkg.sv \
              $(TB_DIR)/tb_vz_top.sv
 TB_RTL    := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f)
 MODEL_DIR := dv/model
+TBF_BUILD := $(BUILD)/top_full
+TBF_LIST  := dv/tests/cases/perf_ntt24.list
 
-.PHONY: test-top tb-build tb-build-full perf-ntt24 model-selftest
+.PHONY: test-top tb-build perf-ntt24 model-selftest
 
 # ---------------------------------------------------------------------------
 # Testbench build, once for every case
 # ---------------------------------------------------------------------------
 
-tb-build: $(TB_BIN)
+tb-build: $(TB_BIN) $(TB_BIN_FULL)
 
 $(TB_BIN): $(TB_SRCS) $(TB_RTL)
 	@mkdir -p $(TB_OBJ)
@@ -30,26 +33,18 @@ $(TB_BIN): $(TB_SRCS) $(TB_RTL)
 	  -f $(RTL_F) $(TB_SRCS) > $(TB_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(TB_BUILD)/build.log; exit 1; }
 
-# the same testbench with the full 16 MiB scratchpad, for the resident-limb
-# cases that need it
-TBF_BUILD := $(BUILD)/top_full
-TBF_OBJ   := $(TBF_BUILD)/obj
-TBF_BIN   := $(TBF_OBJ)/Vtb_vz_top
-TBF_LIST  := dv/tests/cases/perf_ntt24.list
-
-tb-build-full: $(TBF_BIN)
-
-$(TBF_BIN): $(TB_SRCS) $(TB_RTL)
-	@mkdir -p $(TBF_OBJ)
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_vz_top -Mdir $(TBF_OBJ) -o Vtb_vz_top \
-	  -DVZ_TB_FULL_SPAD -f $(RTL_F) $(TB_SRCS) > $(TBF_BUILD)/build.log 2>&1 \
-	  || { tail -40 $(TBF_BUILD)/build.log; exit 1; }
+# the same testbench on the full scratchpad, for cases whose regions need it
+$(TB_BIN_FULL): $(TB_SRCS) $(TB_RTL)
+	@mkdir -p $(TB_OBJ)_full
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_vz_top -Mdir $(TB_OBJ)_full \
+	  -o Vtb_vz_top +define+VZ_TB_FULL_SPAD -f $(RTL_F) $(TB_SRCS) > $(TB_BUILD)/build_full.log 2>&1 \
+	  || { tail -40 $(TB_BUILD)/build_full.log; exit 1; }
 
 # ---------------------------------------------------------------------------
 # Cases: model files into $(TB_BUILD)/<case>/, then one simulation each
 # ---------------------------------------------------------------------------
 
-test-top: $(TB_BIN)
+test-top: $(TB_BIN) $(TB_BIN_FULL)
 	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
 	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
 	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/results.txt; \
@@ -57,10 +52,11 @@ test-top: $(TB_BIN)
 
 # 24 resident limbs at 2^16, alone and beside another job's transfers; too
 # long for CI, so outside test-top
-perf-ntt24: $(TBF_BIN)
+perf-ntt24: $(TB_BIN) $(TB_BIN_FULL)
+	@mkdir -p $(TBF_BUILD)
 	@grep -v '^\s*\(#\|$$\)' $(TBF_LIST) \
 	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
-	    $(TB_DIR)/run_case.sh $(TBF_BIN) $(TBF_BUILD) > $(TBF_BUILD)/results.txt; \
+	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TBF_BUILD) > $(TBF_BUILD)/results.txt; \
 	$(TB_DIR)/report.sh $(TBF_BUILD)/results.txt $(TBF_LIST) $(TB_KNOWN)
 	@grep -h '^\[[0-9]*\] \(RATE\|WAIT\)' $(TBF_BUILD)/*/sim.log
 

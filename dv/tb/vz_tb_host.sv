@@ -391,6 +391,28 @@ module vz_tb_host
     if (wr == 0 || (need_both && rd == 0)) fail($sformatf("watch %0d had no traffic beside the job", index));
   endfunction
 
+  // R beats of the busy range per port over the cycles from its first to its last beat
+  function automatic void show_busy(int unsigned min_pct);
+    longint unsigned span = busy_last - busy_first + 1;
+    longint unsigned total = 0;
+    string           ports = "";
+    real             mean;
+    foreach (busy_beats[p]) begin
+      total += busy_beats[p];
+      ports = {ports, $sformatf(" %0.1f%%", 100.0 * real'(busy_beats[p]) / real'(span))};
+    end
+    if (total == 0) begin
+      fail("no R beat in the busy range");
+      return;
+    end
+    mean = 100.0 * real'(total) / real'(AxiPorts * span);
+    $display("[%0d] BUSY read ports over %0d cycles:%s, mean %0.1f%% (%0d beats, target %0d%%)",
+             cycle, span, ports, mean, total, min_pct);
+    if (mean < real'(min_pct)) begin
+      fail($sformatf("read ports busy %0.1f%% of cycles, below %0d%%", mean, min_pct));
+    end
+  endfunction
+
   // every burst in [low, high) taken exactly once, count bursts in all
   function automatic void check_write_once(addr_t low, addr_t high, int unsigned count);
     int unsigned seen = 0;
@@ -412,6 +434,29 @@ module vz_tb_host
     $display("[%0d] scratchpad word %0d of page %0d (bank %0d row %0d) flipped by %h", cycle, rel,
              page, bank, row, mask);
   endtask
+
+  // first error of either probed unit once armed: both units busy then, and
+  // neither unit reading the scratchpad past the abort bound
+  function automatic void check_unit_abort(int unsigned bound);
+    if (!abort_seen) begin
+      fail("no compute-unit error seen, so the abort bound was not measured");
+      return;
+    end
+    for (int u = 0; u < NumProbes; u++) begin
+      probe_t p = probes[u];
+      $display("[%0d] UNIT ABORT probe %0d: busy at the error %0d, last read %0d cycles after it, busy released %0s%0d cycles after it",
+               cycle, u, p.busy_at_err, p.last_rd > abort_cycle ? p.last_rd - abort_cycle : 0,
+               p.busy_fell ? "" : "never, now ", p.busy_fell ? p.busy_fall - abort_cycle
+                                                             : cycle - abort_cycle);
+      if (!p.busy_at_err) fail($sformatf("probe %0d was not busy at the error", u));
+      if (p.late_rd != 0) begin
+        fail($sformatf("probe %0d: %0d scratchpad reads past the bound, the last %0d cycles after the error",
+                       u, p.late_rd, p.last_late_rd - abort_cycle));
+      end
+      if (!p.busy_fell) fail($sformatf("probe %0d still busy with the aborted job", u));
+    end
+    if (bound != AbortBound) fail($sformatf("abort bound %0d requested, testbench bound %0d", bound, AbortBound));
+  endfunction
 
   // ===========================================================================
   // End of test
@@ -510,8 +555,10 @@ module vz_tb_host
       end
       "rlat": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
-        rlat_min = int'(a);
-        rlat_max = int'(b);
+        if (rlat_fixed == 0) begin
+          rlat_min = int'(a);
+          rlat_max = int'(b);
+        end
       end
       "blat": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
@@ -708,6 +755,81 @@ module vz_tb_host
         while (bfly_force_cycles != 0) @(cb);
         $display("[%0d] butterfly %0d output forced for %0d cycles", cycle, ForcedBfly, a);
       end
+      "spad_rows": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (int'(a) != int'(TbCfg.SpadRows)) begin
+          fail($sformatf("case needs %0d scratchpad rows, this build has %0d", a, TbCfg.SpadRows));
+        end
+      end
+      "unit_wait": begin
+        longint unsigned start;
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          start = probes[int'(a)].rd_count;
+          while (probes[int'(a)].rd_count == start) @(cb);
+          $display("[%0d] probe %0d reads the scratchpad", cycle, a);
+        end
+      end
+      "unit_force": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          if (c < 64'(NumWatches)) watch_error(int'(c), $sformatf("probe %0d forced", a));
+          probes_armed = 1'b1;
+          unit_force_cycles[int'(a)] = int'(b);
+          while (unit_force_cycles[int'(a)] != 0) @(cb);
+          $display("[%0d] probe %0d datapath forced for %0d cycles", cycle, a, b);
+        end
+      end
+      "unit_active": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else if (probes[int'(a)].rd_count == 0 || cycle - probes[int'(a)].last_rd > b) begin
+          fail($sformatf("probe %0d last read the scratchpad %0d cycles ago, expected within %0d", a,
+                         cycle - probes[int'(a)].last_rd, b));
+        end else begin
+          $display("[%0d] probe %0d read the scratchpad %0d cycles ago", cycle, a,
+                   cycle - probes[int'(a)].last_rd);
+        end
+      end
+      "unit_abort_check": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        check_unit_abort(int'(a));
+      end
+      "const_done_wait": begin
+        longint unsigned start = const_done_count;
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          while (const_done_count == start) @(cb);
+          $display("[%0d] constant block landed", cycle);
+        end
+      end
+      "const_flip": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!ProbesPresent) begin
+          fail("compute-unit probes are not in this testbench build");
+        end else begin
+          const_poke = '{valid: 1'b1, bank: 0, row: int'(a), mask: b[CodeW-1:0]};
+          while (const_poke.valid) @(cb);
+          $display("[%0d] constant word %0d flipped by %h", cycle, a, b[CodeW-1:0]);
+        end
+      end
+      "wait_lanes": begin
+        longint unsigned start = lane_rows;
+        while (lane_rows == start) @(cb);
+        $display("[%0d] rows reach the vector lanes", cycle);
+      end
+      "force_lane": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        lane_force_cycles = int'(a);
+        while (lane_force_cycles != 0) @(cb);
+        $display("[%0d] vector lane %0d register forced for %0d cycles", cycle, ForcedLane, a);
+      end
       "spad_flip": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
         poke_spad(int'(a), b[RelAddrW-1:0], c[CodeW-1:0]);
@@ -761,6 +883,15 @@ module vz_tb_host
           $display("[%0d] register %h reads %h", cycle, a[15:0], data);
         end
       end
+      "busy_range": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        busy_low  = addr_t'(a);
+        busy_high = addr_t'(b);
+      end
+      "busy_show": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        show_busy(int'(a));
+      end
       "cpl": run_completions();
       "faults": pop_faults();
       "faults_done": faults_done();
@@ -804,6 +935,11 @@ module vz_tb_host
     rst_no    = 1'b1;
     apb_req_o = '0;
     clear_software_state();
+    if ($value$plusargs("read_latency=%d", rlat_fixed) && rlat_fixed != 0) begin
+      rlat_min = rlat_fixed;
+      rlat_max = rlat_fixed;
+      $display("read latency fixed at %0d cycles", rlat_fixed);
+    end
     if (!$value$plusargs("case=%s", dir)) begin
       fail("no +case=<folder> given");
       test_done = 1'b1;

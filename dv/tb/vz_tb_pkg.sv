@@ -100,6 +100,19 @@ package vz_tb_pkg;
     longint unsigned snap_cycle;
   } watch_t;
 
+  // scratchpad activity, busy and error timing of one compute unit
+  typedef struct {
+    longint unsigned rd_count;
+    longint unsigned last_rd;
+    bit              err_seen;
+    longint unsigned err_cycle;
+    bit              busy_at_err;
+    bit              busy_fell;
+    longint unsigned busy_fall;
+    longint unsigned late_rd;
+    longint unsigned last_late_rd;
+  } probe_t;
+
   // scratchpad or seed-table word poked between clock edges
   typedef struct {
     bit              valid;
@@ -122,6 +135,7 @@ package vz_tb_pkg;
 
   int unsigned rlat_min   = 1;
   int unsigned rlat_max   = 200;
+  int unsigned rlat_fixed = 0;
   int unsigned blat_min   = 1;
   int unsigned blat_max   = 60;
   int unsigned bp_ar      = 20;
@@ -138,6 +152,13 @@ package vz_tb_pkg;
   localparam int unsigned NumWatches = 4;
   localparam int unsigned AbortBound = 64;
   localparam int unsigned ForcedBfly = 5;
+  localparam int unsigned ForcedLane = 37;
+
+  // compute units the testbench probes: 0 automorphism, 1 basis conversion
+  localparam int unsigned NumProbes = 2;
+  localparam int unsigned ProbeAut  = 0;
+  localparam int unsigned ProbeBcu  = 1;
+  localparam bit          ProbesPresent = 1'b0;
 
   inject_t     injects[$];
   range_t      write_ranges[$];
@@ -173,10 +194,26 @@ package vz_tb_pkg;
   longint unsigned bursts_checked = 0;
   watch_t          watches[NumWatches] = '{default: '{default: '0}};
 
+  // read-port use over the R beats of one address range
+  addr_t           busy_low = '0;
+  addr_t           busy_high = '0;
+  longint unsigned busy_first = 0;
+  longint unsigned busy_last = 0;
+  longint unsigned busy_beats[AxiPorts] = '{default: 0};
+
   // fault injection into the design's RAMs and butterflies
   poke_t           spad_poke = '{default: '0};
   poke_t           seed_poke = '{default: '0};
   int unsigned     bfly_force_cycles = 0;
+  int unsigned     lane_force_cycles = 0;
+  longint unsigned lane_rows = 0;
+  probe_t          probes[NumProbes] = '{default: '{default: '0}};
+  int unsigned     unit_force_cycles[NumProbes] = '{default: 0};
+  bit              probes_armed = 1'b0;
+  bit              abort_seen = 1'b0;
+  longint unsigned abort_cycle = 0;
+  longint unsigned const_done_count = 0;
+  poke_t           const_poke = '{default: '0};
   longint unsigned bfly_changes = 0;
   bit              test_done = 1'b0;
   bit              powered = 1'b0;
@@ -458,6 +495,19 @@ package vz_tb_pkg;
                  cycle, i, addr, strb, shown - watches[i].err_cycle);
       end
     end
+  endfunction
+
+  // ===========================================================================
+  // Read-port use
+  // ===========================================================================
+
+  function automatic void busy_beat(int port, addr_t addr);
+    longint unsigned total = 0;
+    if (addr < busy_low || addr >= busy_high) return;
+    foreach (busy_beats[p]) total += busy_beats[p];
+    if (total == 0) busy_first = cycle;
+    busy_last = cycle;
+    busy_beats[port]++;
   endfunction
 
   // ===========================================================================

@@ -1,0 +1,32 @@
+# =============================================================================
+# vmu.mk : 2^16 key switch and read-port use in the key inner product
+# =============================================================================
+
+KEY_LIST      := dv/tests/cases/keyswitch.list
+KEY_PERF_LIST := dv/tests/cases/keyswitch_perf.list
+PERF_LATENCY  := 200
+
+.PHONY: test-keyswitch perf-keyswitch
+
+# cases of a list, with the known failures of that list set apart
+define run_key_list
+	@grep -v '^\s*\(#\|$$\)' $(1) \
+	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN) $(2)" xargs -P $(TB_PAR) -L 1 \
+	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/$(3).txt; \
+	grep -v '^\s*\(#\|$$\)' $(1) | awk '{print $$1}' | grep -F -w -f - $(TB_KNOWN) \
+	  > $(TB_BUILD)/$(3)_known.txt; \
+	$(TB_DIR)/report.sh $(TB_BUILD)/$(3).txt $(1) $(TB_BUILD)/$(3)_known.txt
+endef
+
+test-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
+	$(call run_key_list,$(KEY_LIST),,keyswitch)
+
+# one, two and three digits at a fixed read latency
+perf-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
+	$(call run_key_list,$(KEY_PERF_LIST),+read_latency=$(PERF_LATENCY),keyswitch_perf); \
+	status=$$?; \
+	for log in $(TB_BUILD)/vmu_perf_d*/sim.log; do \
+	  line=$$(grep -h 'BUSY' $$log | sed 's/^\[[0-9]*\] //'); \
+	  echo "$$(basename $$(dirname $$log)): $${line:-no measurement}"; \
+	done; \
+	exit $$status
