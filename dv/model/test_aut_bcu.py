@@ -237,12 +237,32 @@ def test_constant_block_errors():
     out = engine.Model(case).run()
     assert _status(out) == (spec.ST_FAULT, 3, spec.CAUSE_LOAD_CHECKSUM)
 
+    # 3 sources to 2 targets: word 7 is C[1][1], read by result limb 1
     case = Case("t", 25)
     job, _, _, _, _, _ = _convert_job(case)
-    bcu.const_flip(job, 1, 40)
+    bcu.const_flip(job, 1, 7)
     out = engine.Model(case).run()
     assert _status(out) == (spec.ST_OK, 2, spec.CAUSE_CONST_DED)
+    assert (out.completions[0][0][0][3] >> 8) & 0x7F == 1
     assert out.ecc_uncorr == 1 and not out.ecc_uncorr_exact
+
+    case = Case("t", 26)
+    job, _, _, _, _, _ = _convert_job(case)
+    bcu.const_flip(job, 1, 2, bits=1)
+    out = engine.Model(case).run()
+    assert _status(out) == (spec.ST_OK, 1, 0) and out.ecc_corr == 1
+
+
+def test_constant_reader_limbs():
+    class Fields:
+        src_count = 4
+        words = 4 + 3 * 4
+
+    assert [bcu.reader_limb(spec.OP_BCU_EXT, Fields, w) for w in (0, 3, 4, 7, 8, 15)] == \
+        [0, 3, 0, 0, 1, 2]
+    Fields.words = 3 * 5
+    assert [bcu.reader_limb(spec.OP_BCU_LINCOMB, Fields, w) for w in (0, 4, 5, 14)] == [0, 0, 1, 2]
+    assert [bcu.reader_limb(spec.OP_BCU_RESCALE, Fields, w) for w in (0, 2, 3, 14)] == [0, 0, 1, 4]
 
 
 def _aut_job(case, log_n=12, k=None):

@@ -119,6 +119,84 @@ module tb_vz_top;
   end
 
   // ===========================================================================
+  // Automorphism and basis conversion probes
+  // ===========================================================================
+
+  logic [NumProbes-1:0] probe_rd;
+  logic [NumProbes-1:0] probe_busy;
+  logic [NumProbes-1:0] probe_err;
+
+  // scratchpad reads presented, busy with any entry, error events
+  assign probe_rd[ProbeAut]   = dut.u_aut.spad_rd_req_o.valid;
+  assign probe_busy[ProbeAut] = |dut.u_aut.busy_o;
+  assign probe_err[ProbeAut]  = dut.u_aut.err_event_o.valid;
+  assign probe_rd[ProbeBcu]   = dut.u_bcu.spad_rd_req_o.valid;
+  assign probe_busy[ProbeBcu] = |dut.u_bcu.busy_o;
+  assign probe_err[ProbeBcu]  = dut.u_bcu.err_event_o.valid;
+
+  // the first error once a case has armed the probes starts the abort bound
+  always @(posedge clk) begin
+    for (int u = 0; u < NumProbes; u++) begin
+      if (probe_rd[u]) begin
+        probes[u].rd_count++;
+        probes[u].last_rd = cycle;
+        if (abort_seen && cycle > abort_cycle + longint'(AbortBound)) begin
+          probes[u].late_rd++;
+          probes[u].last_late_rd = cycle;
+        end
+      end
+      if (abort_seen && !probe_busy[u] && !probes[u].busy_fell) begin
+        probes[u].busy_fell = 1'b1;
+        probes[u].busy_fall = cycle;
+      end
+    end
+    if (probes_armed && !abort_seen && probe_err != '0) begin
+      abort_seen  = 1'b1;
+      abort_cycle = cycle;
+      for (int u = 0; u < NumProbes; u++) probes[u].busy_at_err = probe_busy[u];
+      $display("[%0d] compute-unit error event, probes busy %b", cycle, probe_busy);
+    end
+  end
+
+  // one word lane after the residue was taken at the read
+  always @(negedge clk) begin
+    if (unit_force_cycles[ProbeAut] != 0) begin
+      force dut.u_aut.u_word_net.gen_level[6].gen_reg.data_q[37][9] = 1'b1;
+      unit_force_cycles[ProbeAut]--;
+      if (unit_force_cycles[ProbeAut] == 0) begin
+        release dut.u_aut.u_word_net.gen_level[6].gen_reg.data_q[37][9];
+      end
+    end
+  end
+
+  // low accumulator word of one multiply-accumulate lane
+  always @(negedge clk) begin
+    if (unit_force_cycles[ProbeBcu] != 0) begin
+      force dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[3] = 1'b1;
+      force dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[4] = 1'b0;
+      unit_force_cycles[ProbeBcu]--;
+      if (unit_force_cycles[ProbeBcu] == 0) begin
+        release dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[3];
+        release dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[4];
+      end
+    end
+  end
+
+  // constant blocks landed, and constant words poked by the bank that owns them
+  always @(posedge clk) begin
+    if (dut.u_bcu.const_beat_i.done) const_done_count++;
+  end
+
+  for (genvar b = 0; b < ConstBanks; b++) begin : g_const_poke
+    always @(negedge clk) begin
+      if (const_poke.valid && const_poke.row % ConstBanks == b) begin
+        dut.u_bcu.u_ctrl.u_const.gen_bank[b].u_ram.mem[const_poke.row / ConstBanks] ^= const_poke.mask;
+        const_poke.valid = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Cycle count, watchdog and end of test
   // ===========================================================================
 

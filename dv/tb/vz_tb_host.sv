@@ -384,6 +384,10 @@ module vz_tb_host
   // first error of either probed unit once armed: both units busy then, and
   // neither unit reading the scratchpad past the abort bound
   function automatic void check_unit_abort(int unsigned bound);
+    if (ProbesPresent != '1) begin
+      fail("a compute-unit probe is not in this testbench build");
+      return;
+    end
     if (!abort_seen) begin
       fail("no compute-unit error seen, so the abort bound was not measured");
       return;
@@ -684,8 +688,8 @@ module vz_tb_host
       "unit_wait": begin
         longint unsigned start;
         void'($sscanf(line, "%s %h", cmd, a));
-        if (!ProbesPresent) begin
-          fail("compute-unit probes are not in this testbench build");
+        if (a >= 64'(NumProbes) || !ProbesPresent[int'(a)]) begin
+          fail($sformatf("probe %0d is not in this testbench build", a));
         end else begin
           start = probes[int'(a)].rd_count;
           while (probes[int'(a)].rd_count == start) @(cb);
@@ -694,8 +698,8 @@ module vz_tb_host
       end
       "unit_force": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
-        if (!ProbesPresent) begin
-          fail("compute-unit probes are not in this testbench build");
+        if (a >= 64'(NumProbes) || !ProbesPresent[int'(a)]) begin
+          fail($sformatf("probe %0d is not in this testbench build", a));
         end else begin
           if (c < 64'(NumWatches)) watch_error(int'(c), $sformatf("probe %0d forced", a));
           probes_armed = 1'b1;
@@ -706,8 +710,8 @@ module vz_tb_host
       end
       "unit_active": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
-        if (!ProbesPresent) begin
-          fail("compute-unit probes are not in this testbench build");
+        if (a >= 64'(NumProbes) || !ProbesPresent[int'(a)]) begin
+          fail($sformatf("probe %0d is not in this testbench build", a));
         end else if (probes[int'(a)].rd_count == 0 || cycle - probes[int'(a)].last_rd > b) begin
           fail($sformatf("probe %0d last read the scratchpad %0d cycles ago, expected within %0d", a,
                          cycle - probes[int'(a)].last_rd, b));
@@ -722,8 +726,8 @@ module vz_tb_host
       end
       "const_done_wait": begin
         longint unsigned start = const_done_count;
-        if (!ProbesPresent) begin
-          fail("compute-unit probes are not in this testbench build");
+        if (!ProbesPresent[ProbeBcu]) begin
+          fail("the basis conversion probe is not in this testbench build");
         end else begin
           while (const_done_count == start) @(cb);
           $display("[%0d] constant block landed", cycle);
@@ -731,8 +735,8 @@ module vz_tb_host
       end
       "const_flip": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
-        if (!ProbesPresent) begin
-          fail("compute-unit probes are not in this testbench build");
+        if (!ProbesPresent[ProbeBcu]) begin
+          fail("the basis conversion probe is not in this testbench build");
         end else begin
           const_poke = '{valid: 1'b1, bank: 0, row: int'(a), mask: b[CodeW-1:0]};
           while (const_poke.valid) @(cb);

@@ -156,7 +156,10 @@ package vz_tb_pkg;
   localparam int unsigned NumProbes = 2;
   localparam int unsigned ProbeAut  = 0;
   localparam int unsigned ProbeBcu  = 1;
-  localparam bit          ProbesPresent = 1'b0;
+
+  // constant RAM of the basis conversion unit: word w in bank w[3:0], row w[11:4]
+  localparam int unsigned ConstBanks = 16;
+  localparam logic [NumProbes-1:0] ProbesPresent = 2'b11;
 
   inject_t     injects[$];
   range_t      write_ranges[$];

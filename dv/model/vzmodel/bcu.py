@@ -132,7 +132,9 @@ def reserved(words):
 
 class ConstFault:
     """Bits flipped in the constant RAM by the testbench once the block of a
-    step has landed, in the first attempt only."""
+    step has landed and before the limb that reads the word is set up, in the
+    first attempt only. Every word is copied out for one limb, so a single
+    error is counted once."""
 
     def __init__(self, step, word, bits):
         if bits not in (1, 2):
@@ -149,6 +151,18 @@ def const_flip(job, step, word, bits=2):
 # -----------------------------------------------------------------------------
 # Execution
 # -----------------------------------------------------------------------------
+
+def reader_limb(opcode, f, word):
+    """The limb whose set-up copies constant word `word` out of the RAM: the
+    source limb for a scaling constant, else the result limb."""
+    if word >= f.words:
+        raise ModelError("constant word %d is past the block" % word)
+    if opcode == spec.OP_BCU_EXT:
+        return word if word < f.src_count else (word - f.src_count) // f.src_count
+    if opcode == spec.OP_BCU_LINCOMB:
+        return word // (f.src_count + 1)
+    return word // 3
+
 
 def fetch_block(attempt, step, f):
     """The constant block as the constant context delivers it, with its checks."""
@@ -243,12 +257,13 @@ def run(attempt, step):
         for fault in getattr(job, "const_faults", []):
             if fault.step != step.index:
                 continue
-            if fault.bits == 2:
-                # every read of the word counts, so only a lower bound is known
-                model.out.ecc_uncorr += 1
-                model.out.ecc_uncorr_exact = False
-                raise Abort(spec.CAUSE_CONST_DED, step.index, None, unit=spec.UNIT_BCU)
-            raise ModelError("single constant RAM errors are counted per read")
+            limb = reader_limb(step.opcode, f, fault.word)
+            if fault.bits == 1:
+                model.out.ecc_corr += 1
+                continue
+            model.out.ecc_uncorr += 1
+            model.out.ecc_uncorr_exact = False
+            raise Abort(spec.CAUSE_CONST_DED, step.index, limb, unit=spec.UNIT_BCU)
 
     inputs = [_limb(attempt, step, f.slot_in + j, j) for j in range(f.inputs)]
     if step.opcode == spec.OP_BCU_EXT:

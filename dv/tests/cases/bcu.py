@@ -20,8 +20,8 @@ PROBE_BCU = 1
 NO_WATCH = 0xFF
 ABORT_BOUND = 64
 
-# constant word flipped by the testbench, in the last target's row so it is
-# read after the block has landed
+# constant RAM bits flipped by the testbench, data bits only
+ONE_BIT = 1 << 11
 TWO_BITS = (1 << 3) | (1 << 20)
 
 
@@ -104,6 +104,17 @@ def ntt_job(queue, src, dst):
 # -----------------------------------------------------------------------------
 # Host programs
 # -----------------------------------------------------------------------------
+
+def const_single_program(word):
+    def program(script, case, out):
+        emit.setup(script, case)
+        emit.doorbells(script, case)
+        script.add("const_done_wait")
+        script.add("const_flip", word, ONE_BIT)
+        emit.finish(script, case, out)
+
+    return program
+
 
 def const_ded_program(retried_burst, word):
     """Queue 1's conversion starts once queue 0's job has taken its write error
@@ -259,10 +270,18 @@ def build(variant, seed):
         case.write_error(dst.addr, spec.RESP_SLVERR, 1)
         other = case.queue(1, dr_size_log=2, cr_size_log=2)
         job, _, _, _ = ext_job(case, other, 4, 4)
-        # C[3][2], read for the last target only
+        # C[3][2], copied out when result limb 3 is set up
         word = 4 + 3 * 4 + 2
         bcu.const_flip(job, 1, word)
         case.program = const_ded_program(dst.addr, word)
+
+    elif variant == "const_single":
+        # C[3][1], corrected and counted once when result limb 3 is set up
+        moduli(case, 12, 8)
+        job, _, _, _ = ext_job(case, queue, 4, 4)
+        word = 4 + 3 * 4 + 1
+        bcu.const_flip(job, 1, word, bits=1)
+        case.program = const_single_program(word)
 
     elif variant == "lane_residue":
         moduli(case, 12, 8)
