@@ -19,6 +19,8 @@ PROBE_AUT = 0
 PROBE_BCU = 1
 NO_WATCH = 0xFF
 ABORT_BOUND = 64
+# cycles past the scaling pass before the accumulator lanes run
+SETUP_MARGIN = 200
 
 # constant RAM bits flipped by the testbench, data bits only
 ONE_BIT = 1 << 11
@@ -134,19 +136,27 @@ def const_ded_program(retried_burst, word):
     return program
 
 
-def lane_program(src, cycles):
+def scaling_cycles(sources, log_n=12):
+    """Cycles of the BCU_EXT scaling pass, which the accumulator lanes sit out."""
+    return sources * (1 << log_n) // 64
+
+
+def lane_program(src, cycles, delay):
+    """The accumulator lane is forced once the scaling pass is over."""
+
     def program(script, case, out):
         emit.setup(script, case)
         emit.doorbells(script, case)
         script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
         script.add("unit_wait", PROBE_BCU)
+        script.add("idle", delay)
         script.add("unit_force", PROBE_BCU, cycles, NO_WATCH)
         emit.finish(script, case, out)
 
     return program
 
 
-def both_busy_program(src, dst_ranges, forced):
+def both_busy_program(src, dst_ranges, forced, delay):
     """Both units run steps of the job when one of them is forced; the job's
     memory traffic and both units' scratchpad requests must stop within the
     bound."""
@@ -159,8 +169,9 @@ def both_busy_program(src, dst_ranges, forced):
         emit.doorbells(script, case)
         script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
         script.add("unit_wait", PROBE_BCU)
+        script.add("idle", delay)
         script.add("unit_wait", PROBE_AUT)
-        script.add("unit_force", forced, 20, 0)
+        script.add("unit_force", forced, 40, 0)
         script.add("cpl")
         script.add("abort_check", 0)
         script.add("unit_abort_check", ABORT_BOUND)
@@ -289,7 +300,7 @@ def build(variant, seed):
         # the limb that the force hits depends on timing
         job.forced_abort = Abort(spec.CAUSE_RESIDUE, 1, None, unit=spec.UNIT_BCU)
         job.forced_attempts = 1
-        case.program = lane_program(src, 40)
+        case.program = lane_program(src, 40, scaling_cycles(4) + SETUP_MARGIN)
 
     elif variant in ("abort_both_aut", "abort_both_bcu"):
         # one job keeps both units busy: a long BCU_EXT beside a chain of
@@ -321,8 +332,9 @@ def build(variant, seed):
         unit = spec.UNIT_AUT if forced == PROBE_AUT else spec.UNIT_BCU
         # the step and limb that the force hits depend on timing
         job.forced_abort = Abort(spec.CAUSE_RESIDUE, None, None, unit=unit)
+        delay = 0 if forced == PROBE_AUT else scaling_cycles(sources) + SETUP_MARGIN
         case.program = both_busy_program(src, [(dst.addr, dst.end), (permuted.addr, permuted.end)],
-                                         forced)
+                                         forced, delay)
         case.timeout = 400_000
 
     elif variant.startswith("rule"):
