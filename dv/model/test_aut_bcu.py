@@ -352,6 +352,12 @@ def test_validation_of_conversion_steps():
         return edit
 
     assert breaks(as_rescale(2, 0)) == 0
+
+    def rescale_with_tmp(job, addr):
+        as_rescale(2, 0)(job, addr)
+        job.steps[ext][2] |= 6 << 16
+
+    assert breaks(rescale_with_tmp) == 13
     assert breaks(as_rescale(1, 0)) == 20
     assert breaks(as_rescale(2, 1)) == 19
 

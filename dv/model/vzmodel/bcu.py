@@ -126,6 +126,10 @@ class Fields:
 
 
 def reserved(words):
+    """Reserved fields, and SLOT_TMP and SRC_MOD outside BCU_EXT, not zero (rule 13).
+    SRC_COUNT of BCU_RESCALE is left to rule 19."""
+    if (words[0] & 0xFF) != spec.OP_BCU_EXT and (words[2] & 0xFF0000 or words[3] & 0x3F0000):
+        return True
     return bool((words[2] & ~BCU_W2_FIELDS) or (words[3] & ~BCU_W3_FIELDS)
                 or (words[5] & ~HI16_FIELDS) or any(words[6:16]))
 
@@ -165,23 +169,24 @@ def reader_limb(opcode, f, word):
 
 
 def fetch_block(attempt, step, f):
-    """The constant block as the constant context delivers it, with its checks."""
+    """The constant block as the constant context delivers it, with its checks.
+    Its errors are load events of the consuming step with LIMB 0."""
     model = attempt.model
     inject = model.injector
     count = padded_words(f.words)
     data = []
     for burst in range(count // spec.BURST_WORDS):
-        data.append(attempt._read_burst(f.const_addr + burst * spec.BURST_BYTES, step.index, None))
+        data.append(attempt._read_burst(f.const_addr + burst * spec.BURST_BYTES, step.index, 0))
     values = np.concatenate(data) if data else np.zeros(0, dtype=np.uint64)
     taddr = f.const_addr + 4 * count
     words, resp = inject.read_beat(taddr, model.mem.read(taddr, spec.BEAT_WORDS))
     if resp != spec.RESP_OKAY:
-        raise Abort(attempt._read_cause(resp), step.index, None)
+        raise Abort(attempt._read_cause(resp), step.index, 0)
     mod_index = step.first_mod
     if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != attempt.hdr.log_n:
-        raise Abort(spec.CAUSE_TRAILER, step.index, None)
+        raise Abort(spec.CAUSE_TRAILER, step.index, 0)
     if int(words[0]) != arith.limb_checksum(values, model.moduli[mod_index].q):
-        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, None)
+        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, 0)
     return [int(word) for word in values[:f.words]]
 
 
