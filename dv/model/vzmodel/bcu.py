@@ -126,13 +126,19 @@ class Fields:
 
 
 def reserved(words):
+    """Reserved fields, and SLOT_TMP and SRC_MOD outside BCU_EXT, not zero (rule 13).
+    SRC_COUNT of BCU_RESCALE is left to rule 19."""
+    if (words[0] & 0xFF) != spec.OP_BCU_EXT and (words[2] & 0xFF0000 or words[3] & 0x3F0000):
+        return True
     return bool((words[2] & ~BCU_W2_FIELDS) or (words[3] & ~BCU_W3_FIELDS)
                 or (words[5] & ~HI16_FIELDS) or any(words[6:16]))
 
 
 class ConstFault:
     """Bits flipped in the constant RAM by the testbench once the block of a
-    step has landed, in the first attempt only."""
+    step has landed and before the limb that reads the word is set up, in the
+    first attempt only. Every word is copied out for one limb, so a single
+    error is counted once."""
 
     def __init__(self, step, word, bits):
         if bits not in (1, 2):
@@ -150,24 +156,37 @@ def const_flip(job, step, word, bits=2):
 # Execution
 # -----------------------------------------------------------------------------
 
+def reader_limb(opcode, f, word):
+    """The limb whose set-up copies constant word `word` out of the RAM: the
+    source limb for a scaling constant, else the result limb."""
+    if word >= f.words:
+        raise ModelError("constant word %d is past the block" % word)
+    if opcode == spec.OP_BCU_EXT:
+        return word if word < f.src_count else (word - f.src_count) // f.src_count
+    if opcode == spec.OP_BCU_LINCOMB:
+        return word // (f.src_count + 1)
+    return word // 3
+
+
 def fetch_block(attempt, step, f):
-    """The constant block as the constant context delivers it, with its checks."""
+    """The constant block as the constant context delivers it, with its checks.
+    Its errors are load events of the consuming step with LIMB 0."""
     model = attempt.model
     inject = model.injector
     count = padded_words(f.words)
     data = []
     for burst in range(count // spec.BURST_WORDS):
-        data.append(attempt._read_burst(f.const_addr + burst * spec.BURST_BYTES, step.index, None))
+        data.append(attempt._read_burst(f.const_addr + burst * spec.BURST_BYTES, step.index, 0))
     values = np.concatenate(data) if data else np.zeros(0, dtype=np.uint64)
     taddr = f.const_addr + 4 * count
     words, resp = inject.read_beat(taddr, model.mem.read(taddr, spec.BEAT_WORDS))
     if resp != spec.RESP_OKAY:
-        raise Abort(attempt._read_cause(resp), step.index, None)
+        raise Abort(attempt._read_cause(resp), step.index, 0)
     mod_index = step.first_mod
     if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != attempt.hdr.log_n:
-        raise Abort(spec.CAUSE_TRAILER, step.index, None)
+        raise Abort(spec.CAUSE_TRAILER, step.index, 0)
     if int(words[0]) != arith.limb_checksum(values, model.moduli[mod_index].q):
-        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, None)
+        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, 0)
     return [int(word) for word in values[:f.words]]
 
 
@@ -243,12 +262,13 @@ def run(attempt, step):
         for fault in getattr(job, "const_faults", []):
             if fault.step != step.index:
                 continue
-            if fault.bits == 2:
-                # every read of the word counts, so only a lower bound is known
-                model.out.ecc_uncorr += 1
-                model.out.ecc_uncorr_exact = False
-                raise Abort(spec.CAUSE_CONST_DED, step.index, None, unit=spec.UNIT_BCU)
-            raise ModelError("single constant RAM errors are counted per read")
+            limb = reader_limb(step.opcode, f, fault.word)
+            if fault.bits == 1:
+                model.out.ecc_corr += 1
+                continue
+            model.out.ecc_uncorr += 1
+            model.out.ecc_uncorr_exact = False
+            raise Abort(spec.CAUSE_CONST_DED, step.index, limb, unit=spec.UNIT_BCU)
 
     inputs = [_limb(attempt, step, f.slot_in + j, j) for j in range(f.inputs)]
     if step.opcode == spec.OP_BCU_EXT:

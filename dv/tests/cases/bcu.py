@@ -19,9 +19,11 @@ PROBE_AUT = 0
 PROBE_BCU = 1
 NO_WATCH = 0xFF
 ABORT_BOUND = 64
+# cycles past the scaling pass before the accumulator lanes run
+SETUP_MARGIN = 200
 
-# constant word flipped by the testbench, in the last target's row so it is
-# read after the block has landed
+# constant RAM bits flipped by the testbench, data bits only
+ONE_BIT = 1 << 11
 TWO_BITS = (1 << 3) | (1 << 20)
 
 
@@ -105,6 +107,17 @@ def ntt_job(queue, src, dst):
 # Host programs
 # -----------------------------------------------------------------------------
 
+def const_single_program(word):
+    def program(script, case, out):
+        emit.setup(script, case)
+        emit.doorbells(script, case)
+        script.add("const_done_wait")
+        script.add("const_flip", word, ONE_BIT)
+        emit.finish(script, case, out)
+
+    return program
+
+
 def const_ded_program(retried_burst, word):
     """Queue 1's conversion starts once queue 0's job has taken its write error
     and retries; the constant word goes bad once the block has landed."""
@@ -123,19 +136,27 @@ def const_ded_program(retried_burst, word):
     return program
 
 
-def lane_program(src, cycles):
+def scaling_cycles(sources, log_n=12):
+    """Cycles of the BCU_EXT scaling pass, which the accumulator lanes sit out."""
+    return sources * (1 << log_n) // 64
+
+
+def lane_program(src, cycles, delay):
+    """The accumulator lane is forced once the scaling pass is over."""
+
     def program(script, case, out):
         emit.setup(script, case)
         emit.doorbells(script, case)
         script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
         script.add("unit_wait", PROBE_BCU)
+        script.add("idle", delay)
         script.add("unit_force", PROBE_BCU, cycles, NO_WATCH)
         emit.finish(script, case, out)
 
     return program
 
 
-def both_busy_program(src, dst_ranges, forced):
+def both_busy_program(src, dst_ranges, forced, delay):
     """Both units run steps of the job when one of them is forced; the job's
     memory traffic and both units' scratchpad requests must stop within the
     bound."""
@@ -148,8 +169,9 @@ def both_busy_program(src, dst_ranges, forced):
         emit.doorbells(script, case)
         script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
         script.add("unit_wait", PROBE_BCU)
+        script.add("idle", delay)
         script.add("unit_wait", PROBE_AUT)
-        script.add("unit_force", forced, 20, 0)
+        script.add("unit_force", forced, 40, 0)
         script.add("cpl")
         script.add("abort_check", 0)
         script.add("unit_abort_check", ABORT_BOUND)
@@ -259,10 +281,18 @@ def build(variant, seed):
         case.write_error(dst.addr, spec.RESP_SLVERR, 1)
         other = case.queue(1, dr_size_log=2, cr_size_log=2)
         job, _, _, _ = ext_job(case, other, 4, 4)
-        # C[3][2], read for the last target only
+        # C[3][2], copied out when result limb 3 is set up
         word = 4 + 3 * 4 + 2
         bcu.const_flip(job, 1, word)
         case.program = const_ded_program(dst.addr, word)
+
+    elif variant == "const_single":
+        # C[3][1], corrected and counted once when result limb 3 is set up
+        moduli(case, 12, 8)
+        job, _, _, _ = ext_job(case, queue, 4, 4)
+        word = 4 + 3 * 4 + 1
+        bcu.const_flip(job, 1, word, bits=1)
+        case.program = const_single_program(word)
 
     elif variant == "lane_residue":
         moduli(case, 12, 8)
@@ -270,7 +300,7 @@ def build(variant, seed):
         # the limb that the force hits depends on timing
         job.forced_abort = Abort(spec.CAUSE_RESIDUE, 1, None, unit=spec.UNIT_BCU)
         job.forced_attempts = 1
-        case.program = lane_program(src, 40)
+        case.program = lane_program(src, 40, scaling_cycles(4) + SETUP_MARGIN)
 
     elif variant in ("abort_both_aut", "abort_both_bcu"):
         # one job keeps both units busy: a long BCU_EXT beside a chain of
@@ -302,8 +332,9 @@ def build(variant, seed):
         unit = spec.UNIT_AUT if forced == PROBE_AUT else spec.UNIT_BCU
         # the step and limb that the force hits depend on timing
         job.forced_abort = Abort(spec.CAUSE_RESIDUE, None, None, unit=unit)
+        delay = 0 if forced == PROBE_AUT else scaling_cycles(sources) + SETUP_MARGIN
         case.program = both_busy_program(src, [(dst.addr, dst.end), (permuted.addr, permuted.end)],
-                                         forced)
+                                         forced, delay)
         case.timeout = 400_000
 
     elif variant.startswith("rule"):
