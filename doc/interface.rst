@@ -192,7 +192,7 @@ The global registers are listed below.
      - ECC_UNCORR
      - RO, WC
      - 0x0
-     - uncorrected double-bit errors, including scrub
+     - uncorrected double-bit errors, including scrub and the constant RAM
    * - 0x038
      - JOB_ERR
      - RO, WC
