@@ -448,7 +448,8 @@ module vz_cmd_valid
     s1_d.info.producer   = cmn.producer;
     s1_d.info.sync_whole = cmn.sync_whole;
     s1_d.info.barrier    = cmn.barrier;
-    s1_d.info.limb_count = cmn.limb_count;
+    // a rescale reports one result limb fewer than it reads
+    s1_d.info.limb_count = bcu_rescale ? cmn.limb_count - LimbW'(1) : cmn.limb_count;
     if (is_hdr) begin
       s1_d.fail[5:1] = hdr_fail;
     end else if (active) begin
