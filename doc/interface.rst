@@ -1194,7 +1194,8 @@ and a presented request is held until it is taken, also when its job is
 aborted in the meantime, in which case the block is ignored. Each constant
 word is copied out of the constant RAM once, when the limb that uses it is
 set up after the block has landed, so a corrected single error is counted
-once per attempt.
+once per attempt. A BCU_RESCALE step reports its L - 1 result limbs and
+finishes with the last of them.
 
 The DETAIL of a basis conversion event is listed below. LIMB is the result
 limb, or the source limb j for an error in the scaling pass.
