@@ -551,6 +551,8 @@ def test_vmu_key_stream_errors():
     case.flip(block.addr, 3, 0, 1)
     result = engine.Model(case).run()
     assert _record_of(result)[:3] == (spec.ST_OK, 2, spec.CAUSE_LOAD_CHECKSUM)
+    # a constant block error names limb 0
+    assert result.completions[0][0][0][3] == spec.UNIT_LOAD | (1 << 4)
 
 
 # -----------------------------------------------------------------------------

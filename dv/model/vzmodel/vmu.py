@@ -382,12 +382,12 @@ def fetch_constants(attempt, step, f):
     """The constant block, checked as the load engine checks it; returns (c, c') per limb."""
     words_count = -(-2 * f.count // spec.BURST_WORDS) * spec.BURST_WORDS
     q = attempt.model.moduli[step.first_mod].q
-    words = _stream_read(attempt, f.src_addr, 4 * words_count, step.index, None)
-    trailer = _stream_read(attempt, f.src_addr + 4 * words_count, spec.BEAT_BYTES, step.index, None)
+    words = _stream_read(attempt, f.src_addr, 4 * words_count, step.index, 0)
+    trailer = _stream_read(attempt, f.src_addr + 4 * words_count, spec.BEAT_BYTES, step.index, 0)
     if _trailer_fault(trailer, step.first_mod, attempt.hdr.log_n):
-        raise Abort(spec.CAUSE_TRAILER, step.index, None)
+        raise Abort(spec.CAUSE_TRAILER, step.index, 0)
     if int(trailer[0]) != stream_checksum(words, q):
-        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, None)
+        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, 0)
     return [(int(words[2 * i]), int(words[2 * i + 1])) for i in range(f.count)]
 
 
