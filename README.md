@@ -109,9 +109,10 @@ with its reason.
 * The key inner product misses its read-port target: with one, two and
   three digits at 200-cycle latency the four read ports are busy 60.1%,
   64.9% and 66.8% of the cycles (`vmu:perf_d1` to `perf_d3`, `make
-  perf-keyswitch`), against 85%. The validation rules of vector records
-  (15, 16, 17 and 21) are not built, so the `vmu:rule_*` cases of `make
-  test-top` fail; all of them stay in their lists as known failures.
+  perf-keyswitch`), against 85%. The three cases stay in their list as
+  known failures. The 2^16 key switch (`vmu:keyswitch_64k`, about 360,000
+  cycles and five minutes of simulation) runs in `make test-keyswitch`
+  instead of `make test-top`, which keeps the 2^12 key switches.
 * NTT throughput beside transfers of another job misses the 90% target: a
   2^13 NTT job keeps 53% of its solo rate beside a LOAD and a STORE
   (`perf:ntt_load_store`) and 65% beside a STORE (`perf:ntt_store`), both
