@@ -1,4 +1,6 @@
 rtl/common/vz_rst_sync.sv
+rtl/common/vz_ram_1r1w_tiles.sv
+rtl/common/vz_ram_sp_tiles.sv
 rtl/common/vz_ram_1r1w.sv
 rtl/common/vz_ram_sp.sv
 rtl/common/vz_fifo.sv

@@ -21,15 +21,39 @@ module vz_ram_1r1w #(
   output logic [Width-1:0] rd_data_o
 );
 
-  logic [Width-1:0] mem[Depth];
+  // Synthesis refuses arrays above this size, so they are built from
+  // platform macros there. Simulation always runs the model below.
+`ifdef SYNTHESIS
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit          Macro       = (Depth * Width > FlopMaxBits);
+`else
+  localparam bit Macro = 1'b0;
+`endif
 
-  // read before write on the same address returns the old word
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem[wr_addr_i] <= wr_data_i;
-    end
-    if (rd_en_i) begin
-      rd_data_o <= mem[rd_addr_i];
+  if (Macro) begin : gen_macro
+    vz_ram_1r1w_tiles #(
+      .Depth (Depth),
+      .Width (Width)
+    ) u_tiles (
+      .clk_i     (clk_i),
+      .wr_en_i   (wr_en_i),
+      .wr_addr_i (wr_addr_i),
+      .wr_data_i (wr_data_i),
+      .rd_en_i   (rd_en_i),
+      .rd_addr_i (rd_addr_i),
+      .rd_data_o (rd_data_o)
+    );
+  end else begin : gen_flops
+    logic [Width-1:0] mem[Depth];
+
+    // read before write on the same address returns the old word
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem[wr_addr_i] <= wr_data_i;
+      end
+      if (rd_en_i) begin
+        rd_data_o <= mem[rd_addr_i];
+      end
     end
   end
 

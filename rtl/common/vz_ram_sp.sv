@@ -16,14 +16,37 @@ module vz_ram_sp #(
   output logic [Width-1:0] rd_data_o
 );
 
-  logic [Width-1:0] mem[Depth];
+  // Synthesis refuses arrays above this size, so they are built from
+  // platform macros there. Simulation always runs the model below.
+`ifdef SYNTHESIS
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit          Macro       = (Depth * Width > FlopMaxBits);
+`else
+  localparam bit Macro = 1'b0;
+`endif
 
-  // a write also returns the old word
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      rd_data_o <= mem[addr_i];
-      if (we_i) begin
-        mem[addr_i] <= wr_data_i;
+  if (Macro) begin : gen_macro
+    vz_ram_sp_tiles #(
+      .Depth (Depth),
+      .Width (Width)
+    ) u_tiles (
+      .clk_i     (clk_i),
+      .en_i      (en_i),
+      .we_i      (we_i),
+      .addr_i    (addr_i),
+      .wr_data_i (wr_data_i),
+      .rd_data_o (rd_data_o)
+    );
+  end else begin : gen_flops
+    logic [Width-1:0] mem[Depth];
+
+    // a write also returns the old word
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        rd_data_o <= mem[addr_i];
+        if (we_i) begin
+          mem[addr_i] <= wr_data_i;
+        end
       end
     end
   end

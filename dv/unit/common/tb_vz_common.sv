@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_vz_common.sv : unit tests of SECDED, FIFO and address generator
+// tb_vz_common.sv : unit tests of SECDED, FIFO, address generator and RAMs
 // =============================================================================
 
 module tb_vz_common;
@@ -20,6 +20,13 @@ module tb_vz_common;
   localparam int unsigned     NumFifos       = 3;
   localparam int unsigned     FifoDepths [NumFifos] = '{1, 3, 4};
   localparam int unsigned     FifoDataW      = 32;
+
+  localparam int unsigned     RamCycles      = 6000;
+  localparam int unsigned     NumRams        = 6;
+  // the first four are 1R1W, the rest single-port
+  localparam int unsigned     NumRams1r1w    = 4;
+  localparam int unsigned     RamDepths [NumRams] = '{48,  64, 512, 300, 1000, 100};
+  localparam int unsigned     RamWidths [NumRams] = '{130, 97, 64,  39,  39,   256};
 
   localparam int unsigned     BaseW          = 48;
   localparam int unsigned     IndexW         = 32;
@@ -260,6 +267,141 @@ module tb_vz_common;
   endtask
 
   // ===========================================================================
+  // RAMs from macros against the behavioural wrappers
+  // ===========================================================================
+
+  bit          ram_fill;
+  bit          ram_run;
+  bit          ram_filled [NumRams];
+  int unsigned ram_reads [NumRams];
+
+  for (genvar m = 0; m < NumRams; m++) begin : gen_ram
+    localparam int unsigned Depth = RamDepths[m];
+    localparam int unsigned Width = RamWidths[m];
+    localparam int unsigned AddrW = $clog2(Depth);
+
+    logic             wr_en;
+    logic [AddrW-1:0] wr_addr;
+    logic [Width-1:0] wr_data;
+    logic             rd_en;
+    logic [AddrW-1:0] rd_addr;
+    logic [Width-1:0] model_data;
+    logic [Width-1:0] tiles_data;
+
+    if (m < NumRams1r1w) begin : gen_1r1w
+      vz_ram_1r1w #(
+        .Depth(Depth),
+        .Width(Width)
+      ) u_model (
+        .clk_i    (clk),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(model_data)
+      );
+
+      vz_ram_1r1w_tiles #(
+        .Depth(Depth),
+        .Width(Width)
+      ) u_tiles (
+        .clk_i    (clk),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(tiles_data)
+      );
+    end else begin : gen_sp
+      // one port, so a write goes to the read address
+      vz_ram_sp #(
+        .Depth(Depth),
+        .Width(Width)
+      ) u_model (
+        .clk_i    (clk),
+        .en_i     (wr_en || rd_en),
+        .we_i     (wr_en),
+        .addr_i   (rd_addr),
+        .wr_data_i(wr_data),
+        .rd_data_o(model_data)
+      );
+
+      vz_ram_sp_tiles #(
+        .Depth(Depth),
+        .Width(Width)
+      ) u_tiles (
+        .clk_i    (clk),
+        .en_i     (wr_en || rd_en),
+        .we_i     (wr_en),
+        .addr_i   (rd_addr),
+        .wr_data_i(wr_data),
+        .rd_data_o(tiles_data)
+      );
+    end
+
+    initial begin
+      wr_en   = 1'b0;
+      wr_addr = '0;
+      wr_data = '0;
+      rd_en   = 1'b0;
+      rd_addr = '0;
+    end
+
+    // Every address is written once before the random traffic, so that no
+    // read returns a word the two models hold differently.
+    bit          read_seen;
+    int unsigned fill_addr;
+
+    always @(negedge clk) begin
+      if (read_seen) begin
+        check(tiles_data == model_data, $sformatf(
+              "ram %0dx%0d: read %0h, expected %0h", Depth, Width, tiles_data, model_data));
+      end
+      wr_en = 1'b0;
+      rd_en = 1'b0;
+      for (int unsigned i = 0; i < Width; i++) begin
+        wr_data[i] = rand64() % 2 == 1;
+      end
+      if (ram_fill && fill_addr < Depth) begin
+        wr_en   = 1'b1;
+        wr_addr = AddrW'(fill_addr);
+        rd_addr = AddrW'(fill_addr);
+        fill_addr++;
+      end else if (ram_fill) begin
+        ram_filled[m] = 1'b1;
+      end else if (ram_run) begin
+        wr_en   = (rand_below(100) < 50);
+        rd_en   = (rand_below(100) < 60);
+        wr_addr = AddrW'(rand_below(Depth));
+        rd_addr = (rand_below(4) == 0) ? wr_addr : AddrW'(rand_below(Depth));
+        if (rd_en) begin
+          read_seen = 1'b1;
+          ram_reads[m]++;
+        end
+      end
+    end
+  end
+
+  task automatic test_ram();
+    ram_fill = 1'b1;
+    for (int unsigned m = 0; m < NumRams; m++) begin
+      wait (ram_filled[m]);
+    end
+    @(negedge clk);
+    ram_fill = 1'b0;
+    ram_run  = 1'b1;
+    repeat (RamCycles) @(negedge clk);
+    ram_run = 1'b0;
+    repeat (2) @(negedge clk);
+    for (int unsigned m = 0; m < NumRams; m++) begin
+      check(ram_reads[m] > RamCycles / 2, $sformatf(
+            "ram %0dx%0d read often enough", RamDepths[m], RamWidths[m]));
+    end
+  endtask
+
+  // ===========================================================================
   // Address generator against a model
   // ===========================================================================
 
@@ -405,6 +547,8 @@ module tb_vz_common;
     passed   = 0;
     failed   = 0;
     fifo_run = 1'b0;
+    ram_fill = 1'b0;
+    ram_run  = 1'b0;
     rst_n    = 1'b0;
     ecc_data = '0;
     ecc_rx   = '0;
@@ -415,6 +559,7 @@ module tb_vz_common;
     test_secded();
     test_fifo();
     test_agu();
+    test_ram();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -1,8 +1,9 @@
 # =============================================================================
-# unit.mk : SECDED, FIFO and address generator unit test
+# unit.mk : SECDED, FIFO, address generator and RAM unit test
 # =============================================================================
 
-COMMON_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) dv/unit/common/tb_vz_common.sv
+COMMON_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) $(wildcard dv/macros/*.sv) \
+              dv/unit/common/tb_vz_common.sv
 
 .PHONY: test-common
 

@@ -1,0 +1,27 @@
+// =============================================================================
+// fakeram7_128x64.sv : simulation model of the ASAP7 single-port SRAM macro
+// =============================================================================
+
+// The module carries the platform macro's name and pins, so it has no vz_
+// prefix. A write also returns the old word.
+module fakeram7_128x64 (
+  input logic clk,
+  input logic ce_in,
+  input logic we_in,
+  input logic [6:0] addr_in,
+  input logic [63:0] wd_in,
+  output logic [63:0] rd_out
+);
+
+  logic [63:0] mem[128];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= mem[addr_in];
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+// =============================================================================
+// fakeram7_2048x39.sv : simulation model of the ASAP7 single-port SRAM macro
+// =============================================================================
+
+// The module carries the platform macro's name and pins, so it has no vz_
+// prefix. A write also returns the old word.
+module fakeram7_2048x39 (
+  input logic clk,
+  input logic ce_in,
+  input logic we_in,
+  input logic [10:0] addr_in,
+  input logic [38:0] wd_in,
+  output logic [38:0] rd_out
+);
+
+  logic [38:0] mem[2048];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= mem[addr_in];
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+    end
+  end
+
+endmodule

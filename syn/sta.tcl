@@ -1,0 +1,94 @@
+# =============================================================================
+# sta.tcl : slow and fast corner timing of one synthesized netlist
+# =============================================================================
+
+# Runs in OpenSTA on the Yosys netlist, before placement. Nets have no wire
+# load and the clock is ideal, so only setup is reported. Resets are not yet
+# buffered, so recovery and removal checks are left out and data pins only
+# are timed.
+
+set top     $::env(DESIGN_NAME)
+set results $::env(RESULTS_DIR)
+set out     $::env(VZ_STA_OUT)
+
+set sta_recovery_removal_checks_enabled 0
+
+# -----------------------------------------------------------------------------
+# Libraries and design
+# -----------------------------------------------------------------------------
+
+define_corners {*}$::env(CORNERS)
+foreach corner $::env(CORNERS) {
+  foreach lib $::env([string toupper $corner]_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+  set model $::env(VZ_MODEL_DIR)/blackboxes_$corner.lib
+  if { [file exists $model] } {
+    read_liberty -corner $corner $model
+  }
+}
+
+read_verilog $results/1_2_yosys.v
+link_design $top
+read_sdc $::env(SDC_FILE)
+set_cmd_units -time ps
+
+# -----------------------------------------------------------------------------
+# Figures
+# -----------------------------------------------------------------------------
+
+set report [open $out w]
+
+proc vz_worst { corner args } {
+  set ends [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+              -sort_by_slack {*}$args]
+  if { [llength $ends] == 0 } {
+    return [list "" "" ""]
+  }
+  set end [lindex $ends 0]
+  return [list [format %.0f [get_property $end slack]] \
+            [get_full_name [get_property $end startpoint]] \
+            [get_full_name [get_property $end endpoint]]]
+}
+
+set inputs [all_inputs -no_clocks]
+foreach corner $::env(CORNERS) {
+  lassign [vz_worst $corner] slack start end
+  puts $report "$corner setup_slack $slack"
+  puts $report "$corner start $start"
+  puts $report "$corner end $end"
+  set tns [format %.0f [total_negative_slack -corner $corner -max]]
+  puts $report "$corner tns $tns"
+  lassign [vz_worst $corner -from $inputs] slack
+  puts $report "$corner input_slack $slack"
+  lassign [vz_worst $corner -to [all_outputs]] slack
+  puts $report "$corner output_slack $slack"
+}
+close $report
+
+# failing endpoints by register, and the worst paths, for reading
+set ends [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+            -endpoint_path_count 1 -slack_max 0]
+set groups [dict create]
+foreach end $ends {
+  set name [get_full_name [get_property $end endpoint]]
+  regsub {(\[[0-9]+\])*(\$_[A-Z0-9_]+)?/[A-Z]+$} $name "" name
+  regsub -all {\[[0-9]+\]$} $name "" name
+  set slack [get_property $end slack]
+  if { ![dict exists $groups $name] } {
+    dict set groups $name [list 0 $slack]
+  }
+  lassign [dict get $groups $name] count worst
+  dict set groups $name [list [expr {$count + 1}] [expr {min($worst, $slack)}]]
+}
+set failing [open $::env(REPORTS_DIR)/sta_failing.txt w]
+dict for {name figures} $groups {
+  lassign $figures count worst
+  puts $failing [format "%8.0f %6d %s" $worst $count $name]
+}
+close $failing
+
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits 0 > $::env(REPORTS_DIR)/sta_$corner.rpt
+}
