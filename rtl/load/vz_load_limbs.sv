@@ -89,13 +89,39 @@ module vz_load_limbs
   // ===========================================================================
 
   logic      [NumEntries-1:0][1:0][PairW-1:0] inc_d;
-  logic      [AxiPorts-1:0][ContribW-1:0]     masked;
   logic      [NumEntries-1:0][IncNW-1:0]      inc_n_d;
   logic      [NumEntries-1:0][IncNW-1:0]      rx_n;
   logic      [NumEntries-1:0][IncNW:0]        wr_n;
   logic      [NumEntries-1:0]                 range_hit;
   logic      [NumEntries-1:0]                 trl_hit;
   load_trl_t [NumEntries-1:0]                 trl_sel;
+
+  // The two contributions of a port pair are added once, when they belong
+  // to the same entry, so that each entry only selects its pair values.
+  typedef struct packed {
+    logic              valid;
+    logic [EntryW-1:0] entry;
+    logic [PairW-1:0]  value;
+  } pair_t;
+
+  pair_t [1:0][1:0] pair;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      load_contrib_t first;
+      load_contrib_t second;
+      logic          merge;
+      first         = contrib_i[2*h];
+      second        = contrib_i[2*h+1];
+      merge         = first.valid && second.valid && (first.entry == second.entry);
+      pair[h][0]    = '{valid: first.valid, entry: first.entry, value: PairW'(first.value)};
+      pair[h][1]    = '{valid: second.valid && !merge, entry: second.entry,
+                        value: PairW'(second.value)};
+      if (merge) begin
+        pair[h][0].value = PairW'(first.value) + PairW'(second.value);
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -107,9 +133,7 @@ module vz_load_limbs
       trl_hit[e]   = 1'b0;
       trl_sel[e]   = '0;
       for (int unsigned p = 0; p < AxiPorts; p++) begin
-        masked[p] = '0;
         if (contrib_i[p].valid && (contrib_i[p].entry == EntryW'(e))) begin
-          masked[p]  = contrib_i[p].value;
           inc_n_d[e] = inc_n_d[e] + 1'b1;
         end
         if (sum_i[p].valid && (sum_i[p].entry == EntryW'(e))) begin
@@ -129,7 +153,11 @@ module vz_load_limbs
         end
       end
       for (int unsigned h = 0; h < 2; h++) begin
-        inc_d[e][h] = PairW'(masked[2*h]) + PairW'(masked[2*h+1]);
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (pair[h][k].valid && (pair[h][k].entry == EntryW'(e))) begin
+            inc_d[e][h] |= pair[h][k].value;
+          end
+        end
       end
     end
   end

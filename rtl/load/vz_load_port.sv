@@ -52,6 +52,11 @@ module vz_load_port
     logic [StreamW-1:0] stream;
   } ar_entry_t;
 
+  typedef struct packed {
+    load_trk_t            trk;
+    logic [BeatAddrW-1:0] addr;
+  } trk_entry_t;
+
   // ===========================================================================
   // Tracker allocation
   // ===========================================================================
@@ -149,36 +154,30 @@ module vz_load_port
   // Tracker table
   // ===========================================================================
 
+  // The burst fields and its address share one table, which is large enough
+  // to be built from a register-file macro instead of flops.
   logic                            r_accept;
   logic [NumTrk-1:0][BeatIdxW-1:0] beat_cnt_q;
-  logic [$bits(load_trk_t)-1:0]    trk_rd_data;
+  trk_entry_t                      trk_wr_data;
+  trk_entry_t                      trk_rd_data;
   logic [BeatAddrW-1:0]            addr_rd_data;
+
+  assign trk_wr_data = '{trk: burst_trk_i, addr: burst_addr_i};
 
   vz_ram_1r1w #(
     .Depth (NumTrk),
-    .Width ($bits(load_trk_t))
+    .Width ($bits(trk_entry_t))
   ) u_trk_ram (
     .clk_i     (clk_i),
     .wr_en_i   (alloc),
     .wr_addr_i (trk_free_idx),
-    .wr_data_i (burst_trk_i),
+    .wr_data_i (trk_wr_data),
     .rd_en_i   (r_accept),
     .rd_addr_i (r_i.id),
     .rd_data_o (trk_rd_data)
   );
 
-  vz_ram_1r1w #(
-    .Depth (NumTrk),
-    .Width (BeatAddrW)
-  ) u_addr_ram (
-    .clk_i     (clk_i),
-    .wr_en_i   (alloc),
-    .wr_addr_i (trk_free_idx),
-    .wr_data_i (burst_addr_i),
-    .rd_en_i   (r_accept),
-    .rd_addr_i (r_i.id),
-    .rd_data_o (addr_rd_data)
-  );
+  assign addr_rd_data = trk_rd_data.addr;
 
   // ===========================================================================
   // R acceptance
@@ -230,7 +229,7 @@ module vz_load_port
   /* verilator lint_on UNUSEDSIGNAL */
   load_beat_t          beat;
 
-  assign trk      = load_trk_t'(trk_rd_data);
+  assign trk      = trk_rd_data.trk;
   assign is_desc  = (trk.kind == KindDesc);
   assign discard  = !is_desc && abort_i[trk.job];
   // EXOKAY is never expected from a plain read, so it counts as SLVERR
