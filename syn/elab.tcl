@@ -2,7 +2,9 @@
 # elab.tcl : whole-design elaboration with structural checks
 # =============================================================================
 
-yosys read_slang -f rtl/vz.f --top vz_top
+# platform macros behind the RAM wrappers stay black boxes
+yosys read_slang -f rtl/vz.f {*}[lsort [glob dv/macros/*.sv]] --top vz_top
+yosys blackbox fake*
 yosys hierarchy -check -top vz_top
 yosys proc
 yosys flatten
