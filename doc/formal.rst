@@ -117,7 +117,7 @@ together.
      - abc pdr
      - unbounded
      - pass
-     - 2 to 9 s per size
+     - 3 to 10 s per size
    * - A2
      - Arbiter: a grant goes only to a valid request or a presented group,
        and none while blocked.
@@ -182,7 +182,7 @@ together.
      - abc pdr
      - unbounded
      - pass
-     - 60 s
+     - 222 s
    * - P2
      - Store port: from the cycle after the mask rises, at most one W beat
        labelled with the job is newly presented with strobes, and every one
@@ -199,7 +199,7 @@ together.
      - abc bmc3
      - 20 cycles
      - pass
-     - 56 s
+     - 89 s
    * - I1
      - Integrity: an attempt gets at most one outcome (close OK, retry or
        FAULT).
@@ -370,5 +370,5 @@ non-zero if any task fails, is undecided, errors or runs past
 ``FORMAL_LIMIT`` (900 s), or if any simulation fails. SymbiYosys work
 folders are ``build/formal/<name>_<task>``, logs are in
 ``build/formal/logs`` and simulation builds in ``build/formal/sim``. A full
-run took 6 minutes on the development machine with the simulation builds
-already in place, and about 8 minutes from a clean build folder.
+run took 11 minutes on a shared, loaded machine, most of it in the store
+port's fence proof.

@@ -1486,9 +1486,10 @@ A forced scrub slot blocks the read side for one cycle, and the clear sweep
 blocks both sides. A compute client keeps an ungranted request presented or
 replaces it, and a request held valid is granted within NumClients+2 cycles
 that are neither blocked nor yielded. A transfer client keeps a beat
-presented until it is granted. The load engine's write client chooses, for
-every group with room, the oldest beat held in any of its four skid buffers,
-at most two per port in a cycle, so the beats of a limb land in any order.
+presented until it is granted. The load engine's write client fills every
+group with room from any beat held in its four skid buffers, taking each
+port's oldest beats first and at most two per port in a cycle, so the beats
+of a limb land in any order.
 The store engine reads the beats of its two open bursts per port in any
 order and sends W beats in burst order.
 
@@ -1504,8 +1505,8 @@ wait of at most 16 cycles for every mix of compute clients in the build.
      - Store read beat
      - Load write beat
    * - NTT
-     - 2 cycles (4 in the single-stage pass of an odd log N)
-     - 2 cycles
+     - 2 cycles at an even log N, 4 at an odd log N
+     - 2 cycles at an even log N, 4 at an odd log N
    * - full-side form (AUT, VMU)
      - 7 cycles
      - 7 cycles

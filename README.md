@@ -50,8 +50,9 @@ hit, while the other queues go on.
 The test command is `make ci`, which runs `lint`, `elab`, the unit suites,
 `test-top`, `formal`, `mutants` and `mutants-eqy`, a few at a time, and
 ends with one line `ci: N passed, N failed`. `make coverage`, `make
-faultsim`, `make synth-lane`, `make pnr-lane` and `make synth` run outside
-CI. CI calls it
+faultsim`, `make synth-lane`, `make pnr-lane`, `make synth` and `make
+perf-ntt24` (24 resident limbs at 2^16 on the full 16 MiB scratchpad) run
+outside CI. CI calls it
 through `.ci/run`, which first installs the Python packages the model
 imports. `make model` runs the Murphi models (needs the Debian package
 `rumur`) and is not part of CI.
@@ -67,8 +68,9 @@ imports. `make model` runs the Murphi models (needs the Debian package
   address quads (linear, modulo, reverse carry) after the I/O processors of
   the PRECISION coprocessor, limb trailers with a position-weighted checksum,
   extent, window and region checks on every burst, write fence on abort.
-* 128-bank SECDED scratchpad with a region-relative skew, whole-request
-  arbiters, clear sweep after reset and background scrub.
+* 128-bank SECDED scratchpad with a region-relative skew, arbiters that
+  grant compute units first and give load and store beats the banks left
+  free, clear sweep after reset and background scrub.
 * NTT unit with 64 constant-geometry butterflies in two columns, forward and
   inverse negacyclic transforms from 2^12 to 2^16, twiddles from per-modulus
   SECDED seed tables, residue code on every add, subtract and multiply, and
@@ -88,13 +90,19 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| NTT butterflies per cycle, 2^16, every check on | at least 90% of 64 over 24 resident limbs | 62.1 per cycle (97.0%) over 3 resident limbs | `make test-ntt` |
+| NTT butterflies per cycle, 2^16, every check on, forward and inverse | at least 90% of 64 over 24 resident limbs | 64.00 per cycle (100.0%) over 24 resident limbs, 393,245 cycles | `make perf-ntt24` |
+| The same NTT beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100.0%); beside it load 205.5 B/cycle, store 206.6 B/cycle, longest beat wait 2 cycles (store read and load write) | `make perf-ntt24` |
+| NTT at 2^13 beside another job's transfers, against the same job alone | at least 90% | 95.2% beside a LOAD and a STORE, 99.9% beside STOREs | `make test-top` |
+| NTT butterflies per cycle, 2^16, 2 resident limbs (reduced scratchpad) | | 63.94 per cycle (99.9%) | `make test-top` |
+| NTT butterflies per cycle in the unit testbench, 2^16 | | 62.1 per cycle (97.0%) over 3 resident limbs | `make test-ntt` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
-| Read-port busy fraction, LOAD at 200-cycle latency, in-order return | | 99.9% (91% with random reordering) | `make test-load` |
-| Scratchpad longest wait for a grant | bounded | 3 cycles | `make test-spad` |
+| Read-port busy fraction, LOAD at 200-cycle latency, in-order return | | 99.9% (91% with random reordering), 99.0% beside the NTT's write pattern | `make test-load` |
+| STORE W beats per cycle in the middle of a step, no backpressure | | 3.99, and 4.0 beside the NTT's read pattern | `make test-store` |
+| Scratchpad longest wait for a grant | bounded | compute requests 3 cycles; transfer beats beside the NTT's patterns 1 (read) and 2 (write) cycles, beside full-side requests 7 | `make test-spad` |
+| Longest transfer beat wait beside a running NTT | at most 16 cycles (asserted) | 2 cycles at 2^16, 4 at 2^13 (store read and load write) | `make perf-ntt24`, `make test-top` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| Top-level cases against the reference model | | 85 passed, 0 failed, 2 known failures (listed below) | `make test-top` |
+| Top-level cases against the reference model | | 89 passed, 0 failed, no known failures | `make test-top` |
 | Line and branch coverage of rtl/ over the unit and top-level tests | at least 90% each | lines 4,046 of 4,046 (100%), branches 1,207 of 1,210 (99.8%) | `make coverage` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 passed, 0 failed | `make formal` |
 
@@ -107,15 +115,22 @@ with its reason.
   not built. Their opcodes fail validation rule 6, the load engine has no
   key-stream or constant-block context, and the key inner product target
   (read ports busy at least 85% of cycles) is not measured.
-* NTT throughput beside transfers of another job misses the 90% target: a
-  2^13 NTT job keeps 53% of its solo rate beside a LOAD and a STORE
-  (`perf:ntt_load_store`) and 65% beside a STORE (`perf:ntt_store`), both
-  measured with `make test-top`. Whole-request arbitration in rotating
-  priority lets the load engine's multi-beat writes and the store engine's
-  reads take cycles from the NTT. Both cases stay in the suite as known
-  failures.
-* The 2^16 NTT throughput was measured over 3 resident limbs in the unit
-  testbench, not over the 24 limbs that the target names.
+* The review findings that need those units have no test yet: DR-15 (load
+  beats beside the key inner product) and DR-16 (another queue's STORE
+  beside a long two-operand VMU step and beside an AUT step, at the minimum
+  watchdog budget the specification states). The one-in-eight yield of
+  full-side requests is covered only by the scratchpad unit test and its
+  proof.
+* A full-side request stays held back while a request that does not fill
+  the side keeps the group of a transfer beat that has already lost seven
+  cycles. Beside the NTT this lasts at most four cycles; the conversion
+  unit's request pattern is not known yet.
+* The 24-limb NTT cases need the full scratchpad, so `make perf-ntt24`
+  builds the testbench a second time. It took 5 minutes on an idle 8-core
+  machine (2.5 minutes of build, then the two cases in parallel, 111 s and
+  131 s of simulation after about a minute of model each) and 15 minutes on
+  a loaded one, so it stays outside CI; `test-top` keeps a two-limb 2^16
+  case (`perf:ntt16`).
 * The load engine's 64-entry trackers per port and the modulus table are
   held in flops (the load engine alone synthesizes to about 400,000 cells),
   and the NTT output buffer (48 x 2,544 bits) has no macro mapping yet.
@@ -140,10 +155,18 @@ with its reason.
   never reported at the top level and the load engine's step queue is never
   full. Verilator counts statement blocks and branches only, so continuous
   assignments carry no line points, and toggle coverage was not run. The
-  cover-point checkers share one file, `dv/cov/cov_points.sv`.
+  cover-point checkers share one file, `dv/cov/cov_points.sv`. The line and
+  branch figures predate the rebuilt scratchpad arbitration and its load and
+  store clients, and have not been measured since.
 * Mutant M18 (an extra pass of the admission loop in the command
   processor) survives `make mutants`: eqy shows it is not equivalent, and
   the directed DEPENDENCY case added to `test-cmd` does not reach the job
   entry that it corrupts with the default seed. It is listed in
   `dv/mutants/known_survivors.tsv` until a test that checks every entry
   after a DEPENDENCY kills it.
+* Mutant M42 (an extra pass of the store read scheduler's landing loop)
+  survives `test-store` and is listed in `dv/mutants/known_survivors.tsv`.
+  It writes only registers outside their arrays, so it is equivalent on
+  reading, but its eqy proof splits the 4,096 landed data bits into about
+  4,400 partitions and did not finish within the 600-second limit of
+  `make mutants-eqy`.
