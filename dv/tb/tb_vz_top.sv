@@ -83,7 +83,7 @@ module tb_vz_top;
   for (genvar b = 0; b < NumBanks; b++) begin : g_spad_poke
     always @(negedge clk) begin
       if (spad_poke.valid && spad_poke.bank == b) begin
-        dut.u_spad.g_bank[b].u_ram.mem[spad_poke.row] ^= spad_poke.mask;
+        dut.u_spad.g_bank[b].u_ram.gen_flops.mem[spad_poke.row] ^= spad_poke.mask;
         spad_poke.valid = 1'b0;
       end
     end
@@ -91,7 +91,7 @@ module tb_vz_top;
 
   always @(negedge clk) begin
     if (seed_poke.valid) begin
-      dut.u_ntt.u_seed.u_ram.mem[seed_poke.row] ^= seed_poke.mask;
+      dut.u_ntt.u_seed.u_ram.gen_flops.mem[seed_poke.row] ^= seed_poke.mask;
       seed_poke.valid = 1'b0;
     end
   end
@@ -251,7 +251,7 @@ module tb_vz_top;
   for (genvar b = 0; b < ConstBanks; b++) begin : g_const_poke
     always @(negedge clk) begin
       if (const_poke.valid && const_poke.row % ConstBanks == b) begin
-        dut.u_bcu.u_ctrl.u_const.gen_bank[b].u_ram.mem[const_poke.row / ConstBanks] ^= const_poke.mask;
+        dut.u_bcu.u_ctrl.u_const.gen_bank[b].u_ram.gen_flops.mem[const_poke.row / ConstBanks] ^= const_poke.mask;
         const_poke.valid = 1'b0;
       end
     end

@@ -13,8 +13,10 @@ LARGEST_Q_2_17 = 0xFFF00001
 
 # DR-16 reading: a limb of N words at one cycle in eight of the scratchpad, plus
 # memory latency
-YIELD_SHARE = 8
-LATENCY_MARGIN = 1024
+# the specification's smallest budget beside a full-side form: N/16 cycles of
+# scratchpad share, the longest memory latency and 256 cycles
+LONGEST_LATENCY = 200
+BUDGET_MARGIN = 256
 
 # unit numbers of the testbench's compute-unit probes
 PROBE_AUT = 0
@@ -24,7 +26,7 @@ ACTIVE_WITHIN = 64
 
 
 def minimum_budget(log_n):
-    return YIELD_SHARE * (1 << log_n) // 64 + LATENCY_MARGIN
+    return (1 << log_n) // 16 + LONGEST_LATENCY + BUDGET_MARGIN
 
 
 def chain_job(queue, src, dst, k, limb_sync=True, **kwargs):

@@ -17,7 +17,9 @@ BUSY_TARGET = 85
 RESET_HOLD = 5
 LANE_FORCE_CYCLES = 30
 # a 2^12 limb at one cycle in eight of the read side, plus memory latency
-WDOG_BESIDE_COMPUTE = 8 * 4096 // 64 + 1024
+# the specification's smallest budget beside a full-side form at 2^12:
+# N/16 + the longest memory latency + 256
+WDOG_BESIDE_COMPUTE = 4096 // 16 + 200 + 256
 
 
 # -----------------------------------------------------------------------------

@@ -638,7 +638,7 @@ module tb_vz_bcu;
       t++;
     end
     @(negedge clk);
-    dut.u_ctrl.u_const.gen_bank[3].u_ram.mem[0] ^= 39'h10_0000;
+    dut.u_ctrl.u_const.gen_bank[3].u_ram.gen_flops.mem[0] ^= 39'h10_0000;
     wait_limbs(run, ok, bad);
     check(ok && (bad == 0), "constant single error: results still match");
     check(ecc_corr_count == corr_before + 1, "constant single error corrected and counted once");
@@ -656,7 +656,7 @@ module tb_vz_bcu;
     end
     @(negedge clk);
     // "lc" has five sources, so word 6 is bank 6 of row 0
-    dut.u_ctrl.u_const.gen_bank[6].u_ram.mem[0] ^= 39'h0_0000_0003;
+    dut.u_ctrl.u_const.gen_bank[6].u_ram.gen_flops.mem[0] ^= 39'h0_0000_0003;
     settle_abort(10, ok);
     check(
         ok && (err_count == errs_before + 1) && (last_err.cause == CauseConstDed) &&

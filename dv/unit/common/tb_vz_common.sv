@@ -578,7 +578,7 @@ module tb_vz_common;
     ram_rd_en = 1'b0;
   endtask
 
-  task automatic test_ram();
+  task automatic test_ram_old_word();
     logic [RamW-1:0] old_word;
     logic [RamW-1:0] new_word;
     for (int unsigned a = 0; a < RamDepth; a++) begin
@@ -619,6 +619,7 @@ module tb_vz_common;
     test_fifo();
     test_agu();
     test_ram();
+    test_ram_old_word();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -414,7 +414,7 @@ module tb_vz_ntt;
     clear_job(2);
     put_limbs(0, 8, 0, 12, 1);
     corr_before = ecc_corr_count;
-    dut.u_seed.u_ram.mem[1*SeedWords+17] ^= 39'h1_0000;
+    dut.u_seed.u_ram.gen_flops.mem[1*SeedWords+17] ^= 39'h1_0000;
     send_step(2, 0, 0, 12, 8, 1, 1, 0, 1, 2, 3, 0, 0, 0);
     wait_limbs(2, 0, 1, ok);
     // the dispatcher holds a whole-sync step until its producer finished
@@ -522,7 +522,7 @@ module tb_vz_ntt;
     clear_job(9);
     errs_before = err_count;
     ded_before  = seed_ded_count;
-    dut.u_seed.u_ram.mem[10*SeedWords+20] ^= 39'h0_0000_0101;
+    dut.u_seed.u_ram.gen_flops.mem[10*SeedWords+20] ^= 39'h0_0000_0101;
     put_limbs(0, 0, 0, 12, 1);
     send_step(9, 0, 0, 12, 0, 10, 1, 0, 1, 2, 3, 0, 0, 0);
     settle_abort(9, ok);
