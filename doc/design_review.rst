@@ -106,10 +106,10 @@ list of the README.
      - The watchdog counted from dispatch, so a small job queued behind a
        long NTT faulted.
      - The watchdog counts only cycles with a running step and no progress,
-       and a step waiting for its producer's next limb is not running.
-     - ``make test-top`` (queues:wdog_queued), failing: the NTT unit
-       reports a step's start when it takes the step for twiddle set-up, up
-       to one limb before its passes begin (known issue)
+       a step waiting for its producer's next limb is not running, and the
+       NTT, vector, automorphism and conversion units start a step with the
+       first read of its first limb.
+     - ``make test-top`` (queues:wdog_queued)
    * - DR-11
      - medium
      - One twiddle recurrence through a six- to eight-stage multiplier gives
@@ -230,8 +230,9 @@ through it, and each finding below was fixed in the architecture.
      - In the key inner product with one digit the VMU's result rows and
        the load beats fill the write side exactly, and a choice among the
        oldest beats accepts about 75% of R beats.
-     - The same choice among all buffered beats.
-     - pending: vector unit not built
+     - The same choice among all buffered beats, and VMU result rows
+       written in halves of 64 banks.
+     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), KEYSWITCH_STATUS
    * - DR-16
      - high
      - A long two-operand VMU step holds every read bank, so another
@@ -239,10 +240,11 @@ through it, and each finding below was fixed in the architecture.
      - Full-side requests yield one cycle in eight to waiting transfer
        beats, and the specification states the smallest watchdog budget for
        one limb at that share.
-     - pending: vector and automorphism units not built (STORE beside a
-       long two-operand VMU step and beside an AUT step at the minimum
-       budget); the yield is covered by ``make test-spad`` (full-side
-       phases) and ``make formal`` (spad_arb share property)
+     - ``make test-top`` (vmu:store_beside_mul and aut:store_beside, another
+       queue's LOAD and STORE beside chained VMU_MUL steps and beside
+       automorphism steps, at the specification's smallest budget),
+       ``make test-spad`` (full-side phases), ``make formal`` (spad_arb
+       share property)
    * - DR-17
      - high
      - A client write to the scrub row in the RAM cycle of the scrub read

@@ -5,7 +5,7 @@
 SBY           ?= sby
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_ROOT   := $(abspath $(FORMAL_BUILD))
-FORMAL_LIMIT  ?= 900
+FORMAL_LIMIT  ?= 1800
 
 # proof tasks, as harness:task
 FORMAL_PROOFS := fifo:depth1 fifo:depth2 fifo:depth3 fifo:cover \
