@@ -63,13 +63,16 @@ clean:
 
 CI_CHECKS  := mutants test-top formal $(UNIT_TESTS) mutants-eqy lint elab
 CI_PAR     ?= 3
+# each check builds with a share of the cores, to keep the memory of parallel
+# C++ builds within the machine
+CI_JOBS    ?= 4
 
 ci:
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/*.verdict
 	@printf '%s\n' $(CI_CHECKS) | xargs -P $(CI_PAR) -I{} sh -c '\
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory {} > $(BUILD)/results/{}.log 2>&1; then v=ok; else v=FAILED; fi; \
+	  if $(MAKE) --no-print-directory {} JOBS=$(CI_JOBS) > $(BUILD)/results/{}.log 2>&1; then v=ok; else v=FAILED; fi; \
 	  line=$$(grep -E "^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed" $(BUILD)/results/{}.log | tail -n 1); \
 	  printf "%-16s %-7s %5ss  %s\n" {} $$v $$(( $$(date +%s) - start )) "$$line" \
 	    | tee $(BUILD)/results/{}.verdict'

@@ -52,7 +52,7 @@ list of the README.
      - R skid FIFO of at least 8 beats per port, load write client draining
        two beats per port per cycle.
      - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), failing: the read
-       ports are busy 60.1%, 64.9% and 66.8% of the key inner product with
+       ports are busy 64.3%, 67.2% and 67.0% of the key inner product with
        one, two and three digits at 200-cycle latency, target 85% (known
        issue)
    * - DR-4
@@ -232,7 +232,9 @@ through it, and each finding below was fixed in the architecture.
        oldest beats accepts about 75% of R beats.
      - The same choice among all buffered beats, and VMU result rows
        written in halves of 64 banks.
-     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), KEYSWITCH_STATUS
+     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), failing: the read
+       ports are busy 64.3%, 67.2% and 67.0% of the key inner product with
+       one, two and three digits, target 85% (known issue)
    * - DR-16
      - high
      - A long two-operand VMU step holds every read bank, so another
@@ -242,7 +244,8 @@ through it, and each finding below was fixed in the architecture.
        one limb at that share.
      - ``make test-top`` (vmu:store_beside_mul and aut:store_beside, another
        queue's LOAD and STORE beside chained VMU_MUL steps and beside
-       automorphism steps, at the specification's smallest budget),
+       automorphism steps, at the specification's smallest budget; the
+       automorphism case fails, known issue),
        ``make test-spad`` (full-side phases), ``make formal`` (spad_arb
        share property)
    * - DR-17

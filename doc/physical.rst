@@ -57,7 +57,8 @@ The make targets are listed below.
      - stuck-at fault simulation of the synthesized lane (see the Residue
        Check Fault Simulation datasheet)
    * - ``make synth``
-     - Yosys synthesis of ``vz_top`` with ``vz_ram_1r1w`` as a black box
+     - synthesis and pre-placement timing of every repeated block and unit
+       (section `Whole Design`_)
 
 Constraints
 ===========
@@ -177,39 +178,26 @@ shared machine, 52 of them in detailed routing.
 Whole Design
 ============
 
-``make synth`` synthesizes ``vz_top`` from ``rtl/vz.f`` with the
-configuration ``syn/top/config.mk``, the same constraint file and
-``SYNTH_HIERARCHICAL = 1``. Every instance of ``vz_ram_1r1w`` is a black
-box, the scratchpad banks as well as the smaller buffers, because ASAP7 has
-no macro of the scratchpad's size and synthesis refuses arrays over 4,096
-bits. Paths into and out of the black boxes are therefore untimed.
+``make synth`` synthesizes the design unit by unit, in the order of
+``syn/units.tsv``, from one configuration (``syn/unit/config.mk``) and the
+constraint file above. Repeated blocks (the multiplier lane and the NTT
+butterfly) are synthesized once on their own. Each unit is then synthesized
+inside ``vz_top`` with every other instance and every repeated block as a
+black box whose timing model comes from the block's own run, and each unit
+is timed with OpenSTA at the WC and BC corners before placement, on data
+pins only. ``syn/summary.py`` collects instances, cells, flip-flops, macro
+bits, area, worst setup slack and the worst path of every unit.
 
-``make synth`` was run once, in a 40-minute window with Yosys's virtual
-memory capped at 14 GB to protect the shared 24 GB machine. It did not
-finish, and no whole-design netlist or timing exists. Its progress is
-listed below.
+Arrays over 4,096 bits are built by the RAM wrappers from the platform's
+fake RAM macros (``vz_ram_1r1w_tiles`` and ``vz_ram_sp_tiles``), whose
+simulation models are in ``dv/macros``. The scratchpad banks stay black
+boxes at full depth, because ASAP7 has no 1R1W macro of that size. The load
+engine's tracker fields and burst addresses were moved into one
+macro-sized table behind the RAM wrapper.
 
-.. list-table:: Whole-design synthesis (``make synth``)
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Step
-     - Outcome
-   * - Elaboration of ``vz_top`` by slang
-     - passed, with ``vz_ram_1r1w`` as a black box
-   * - Memory size check (``SYNTH_MEMORY_MAX_BITS``)
-     - passed, no array over 4,096 bits remains
-   * - Coarse synthesis with hierarchy kept
-     - passed
-   * - Generic technology mapping
-     - stopped after 37.6 minutes at 13.3 GB, when the memory cap was
-       reached
-
-The NTT unit alone instantiates at least 128 multiplier lanes (64
-butterflies and their twiddle multipliers), so at 25,608 cells per lane the
-mapped design would exceed three million cells. Finishing it needs a
-machine with more memory than this one or synthesis unit by unit, and
-timing it needs models of the RAM black boxes.
+The vector, automorphism and basis conversion units are not yet listed in
+``syn/units.tsv``, and no complete ``make synth`` run of the present design
+is recorded here, so this datasheet gives no per-unit figures.
 
 Not Run
 =======
@@ -221,4 +209,5 @@ The following were not run, and no figure above depends on them.
   of it against the RTL.
 * Fill, GDS merge and KLayout DRC (``make finish``). The router's own DRC
   count is the only layout check.
-* Timing of the whole design after synthesis.
+* ``make synth`` over every unit of the present design, and the timing of
+  the vector, automorphism and basis conversion units.

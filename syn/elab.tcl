@@ -1,17 +1,28 @@
 # =============================================================================
-# elab.tcl : whole-design elaboration with structural checks
+# elab.tcl : unit by unit elaboration with structural checks
 # =============================================================================
 
-# platform macros behind the RAM wrappers stay black boxes
-yosys read_slang -f rtl/vz.f {*}[lsort [glob dv/macros/*.sv]] --top vz_top
-yosys blackbox fake*
-yosys hierarchy -check -top vz_top
-yosys proc
-yosys flatten
-yosys opt_clean
+# The flattened whole design outgrows the machine's memory, so each unit is
+# elaborated and flattened on its own. Undriven and multiply driven nets and
+# loops in the top-level wiring are reported by Verilator's lint.
+set units {vz_cmd vz_load vz_store vz_spad vz_ntt vz_vmu vz_aut vz_bcu vz_integrity}
+set macros [lsort [glob dv/macros/*.sv]]
 
-# no latch may be inferred anywhere
-yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+foreach unit $units {
+  yosys design -reset
+  yosys log "elab: $unit"
 
-# undriven, multiply driven nets and logic loops fail the run
-yosys check -assert
+  # platform macros behind the RAM wrappers stay black boxes
+  yosys read_slang -f rtl/vz.f {*}$macros --top $unit
+  yosys blackbox fake*
+  yosys hierarchy -check -top $unit
+  yosys proc
+  yosys flatten
+  yosys opt_clean
+
+  # no latch may be inferred anywhere
+  yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+
+  # undriven, multiply driven nets and logic loops fail the run
+  yosys check -assert
+}

@@ -38,7 +38,7 @@ then
 fi
 
 # run the named test on the copy; the testbench decides, not the clock
-timeout 2400 make -C "$work/src" --no-print-directory "$test" BUILD="$work/build" > "$work/log" 2>&1
+timeout 2400 make -C "$work/src" --no-print-directory "$test" BUILD="$work/build" JOBS=2 > "$work/log" 2>&1
 status=$?
 if [ $status -eq 0 ]; then
   verdict=survived
