@@ -7,14 +7,17 @@
 # loops in the top-level wiring are reported by Verilator's lint.
 set units {vz_cmd vz_load vz_store vz_spad vz_ntt vz_vmu vz_aut vz_bcu vz_integrity}
 set macros [lsort [glob dv/macros/*.sv]]
+set boxes {}
+foreach file $macros {
+  lappend boxes --blackboxed-module [file rootname [file tail $file]]
+}
 
 foreach unit $units {
   yosys design -reset
   yosys log "elab: $unit"
 
   # platform macros behind the RAM wrappers stay black boxes
-  yosys read_slang -f rtl/vz.f {*}$macros --top $unit
-  yosys blackbox fake*
+  yosys read_slang -f rtl/vz.f {*}$macros {*}$boxes --top $unit
   yosys hierarchy -check -top $unit
   yosys proc
   yosys flatten
