@@ -6,6 +6,5 @@ rtl/aut/vz_aut_issue.sv
 rtl/aut/vz_aut_rctl.sv
 rtl/aut/vz_aut_obuf.sv
 rtl/aut/vz_aut_sum.sv
-rtl/aut/vz_aut_err.sv
 rtl/aut/vz_aut_retire.sv
 rtl/aut/vz_aut.sv

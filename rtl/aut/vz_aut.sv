@@ -325,7 +325,12 @@ module vz_aut
     err_src[2] = sum_err;
   end
 
-  vz_aut_err u_err (
+  vz_err_capture #(
+    .NumCtx     (NumCtx),
+    .NumSources (NumSources),
+    .ctx_t      (ctx_t),
+    .ctx_err_t  (ctx_err_t)
+  ) u_err (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .src_i      (err_src),

@@ -7,6 +7,5 @@ rtl/bcu/vz_bcu_rdpath.sv
 rtl/bcu/vz_bcu_mac.sv
 rtl/bcu/vz_bcu_reduce.sv
 rtl/bcu/vz_bcu_obuf.sv
-rtl/bcu/vz_bcu_err.sv
 rtl/bcu/vz_bcu_retire.sv
 rtl/bcu/vz_bcu.sv

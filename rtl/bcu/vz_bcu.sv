@@ -387,7 +387,12 @@ module vz_bcu
     err_src[SrcWrite] = wr_err;
   end
 
-  vz_bcu_err u_err (
+  vz_err_capture #(
+    .NumCtx     (NumCtx),
+    .NumSources (NumSources),
+    .ctx_t      (ctx_t),
+    .ctx_err_t  (ctx_err_t)
+  ) u_err (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .src_i      (err_src),

@@ -8,7 +8,6 @@ rtl/ntt/vz_ntt_issue.sv
 rtl/ntt/vz_ntt_rdpath.sv
 rtl/ntt/vz_ntt_obuf.sv
 rtl/ntt/vz_ntt_sum.sv
-rtl/ntt/vz_ntt_err.sv
 rtl/ntt/vz_ntt_ctrl.sv
 rtl/ntt/vz_ntt_retire.sv
 rtl/ntt/vz_ntt.sv

@@ -481,7 +481,12 @@ module vz_ntt
     err_src[SrcSum]   = sum_err;
   end
 
-  vz_ntt_err u_err (
+  vz_err_capture #(
+    .NumCtx     (NumCtx),
+    .NumSources (NumSources),
+    .ctx_t      (ctx_t),
+    .ctx_err_t  (ctx_err_t)
+  ) u_err (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .src_i      (err_src),

@@ -1,5 +1,5 @@
 // =============================================================================
-// vz_ntt_err.sv : NTT error capture per limb and event reporting
+// vz_err_capture.sv : first-error capture per limb and event reporting
 // =============================================================================
 
 // Each limb keeps the first error seen for it. One event leaves per cycle,
@@ -7,10 +7,16 @@
 // or already reported in the same attempt, is marked settled silently. The
 // reported mark of a job clears when its abort ends, as the entry then
 // restarts or retires.
-module vz_ntt_err
+module vz_err_capture
   import vz_pkg::*;
-  import vz_ntt_pkg::*;
-(
+#(
+  parameter int unsigned NumCtx     = 2,
+  parameter int unsigned NumSources = 1,
+  parameter type         ctx_t      = logic,
+  parameter type         ctx_err_t  = logic,
+
+  localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
+) (
   input logic clk_i,
   input logic rst_ni,
 
