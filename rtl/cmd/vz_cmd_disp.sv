@@ -41,7 +41,7 @@ module vz_cmd_disp
 );
 
   // verilog_format: off
-  localparam int unsigned FifoDepth = 2;
+  localparam int unsigned FifoDepth = 3;
   localparam int unsigned FifoCntW  = $clog2(FifoDepth + 1);
   // verilog_format: on
 
@@ -103,6 +103,9 @@ module vz_cmd_disp
   // Dispatch selection
   // ===========================================================================
 
+  // A step is picked in one cycle and its command assembled in the next,
+  // from registered one-hot job select, because the pick alone fills the
+  // cycle at 360 MHz.
   typedef struct packed {
     logic [ExecW-1:0] unit;
     step_cmd_t        cmd;
@@ -112,9 +115,16 @@ module vz_cmd_disp
   logic [NumExec-1:0]  unit_free;
   logic [NumExec-1:0]  pend_q;
   logic                space;
-  logic [JobW-1:0]     rr_q;
+  logic [NumJobs-1:0]  rr_mask_q;
   logic                pick_any;
-  logic [JobW-1:0]     pick_job;
+  logic [NumJobs-1:0]  pick;
+
+  logic                p1_valid_q;
+  logic [NumJobs-1:0]  p1_pick_q;
+  logic [JobW-1:0]     p1_job_q;
+  logic [StepW-1:0]    p1_step_q;
+  logic [ExecW-1:0]    p1_unit_q;
+  logic [AttemptW-1:0] p1_attempt_q;
 
   logic                d1_valid_q;
   disp_cmd_t           d1_q;
@@ -125,8 +135,10 @@ module vz_cmd_disp
   logic                head_drop;
   logic                fifo_in_ready;
 
-  assign space = ((FifoCntW + 1)'(fifo_count) + (FifoCntW + 1)'(d1_valid_q) -
-                  (FifoCntW + 1)'(fifo_pop)) < (FifoCntW + 1)'(FifoDepth);
+  // both stages before the queue hold a place in it
+  assign space = ((FifoCntW + 1)'(fifo_count) + (FifoCntW + 1)'(d1_valid_q) +
+                  (FifoCntW + 1)'(p1_valid_q) - (FifoCntW + 1)'(fifo_pop)) <
+                 (FifoCntW + 1)'(FifoDepth);
 
   // one command per unit between selection and acceptance
   for (genvar u = 0; u < NumExec; u++) begin : g_unit_free
@@ -136,6 +148,8 @@ module vz_cmd_disp
   // index spaces padded to full width, entries past the step count are never used
   logic [(1 << ExecW)-1:0] unit_free_pad;
   assign unit_free_pad = {{((1 << ExecW) - NumExec) {1'b0}}, unit_free};
+
+  logic [NumJobs-1:0][ExecW-1:0] next_unit;
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_elig
     logic [ExecW-1:0]        unit;
@@ -166,29 +180,71 @@ module vz_cmd_disp
                         !(start_clr_i.valid && (start_clr_i.job == JobW'(j))) &&
                         (s < hdr_i[j].step_count) && prod_ok && barrier_ok &&
                         unit_free_pad[unit] && space;
+    assign next_unit[j] = unit;
   end
 
-  // round robin over jobs
+  // round robin over jobs: the lowest eligible job at or above the mask,
+  // else the lowest eligible job
+  logic [NumJobs-1:0] elig_hi;
+  logic               hi_any;
+  logic [NumJobs-1:0] pick_from;
+
+  assign elig_hi   = elig & rr_mask_q;
+  assign hi_any    = (elig_hi != '0);
+  assign pick_from = hi_any ? elig_hi : elig;
+  assign pick_any  = (elig != '0);
+
   always_comb begin
-    pick_any = 1'b0;
-    pick_job = '0;
-    for (int i = 0; i < NumJobs; i++) begin
-      logic [JobW-1:0] j;
-      j = rr_q + JobW'(i);
-      if (!pick_any && elig[j]) begin
-        pick_any = 1'b1;
-        pick_job = j;
+    for (int j = 0; j < NumJobs; j++) begin
+      pick[j] = pick_from[j] && ((pick_from & ((NumJobs'(1) << j) - 1'b1)) == '0);
+    end
+  end
+
+  // picked fields through one-hot selects
+  logic [JobW-1:0]     pick_job;
+  logic [StepW-1:0]    pick_step;
+  logic [ExecW-1:0]    pick_unit;
+  logic [AttemptW-1:0] pick_attempt;
+
+  always_comb begin
+    pick_job     = '0;
+    pick_step    = '0;
+    pick_unit    = '0;
+    pick_attempt = '0;
+    for (int j = 0; j < NumJobs; j++) begin
+      pick_job     |= pick[j] ? JobW'(j) : '0;
+      pick_step    |= pick[j] ? next_q[j] : '0;
+      pick_unit    |= pick[j] ? next_unit[j] : '0;
+      pick_attempt |= pick[j] ? attempt_i[j] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      rr_mask_q  <= '1;
+    end else begin
+      p1_valid_q <= pick_any;
+      if (pick_any) begin
+        for (int j = 0; j < NumJobs; j++) begin
+          rr_mask_q[j] <= ((pick & ((NumJobs'(1) << j) - 1'b1)) != '0);
+        end
       end
     end
   end
 
-  logic [StepW-1:0] pick_step;
-  logic [ExecW-1:0] pick_unit;
+  always_ff @(posedge clk_i) begin
+    if (pick_any) begin
+      p1_pick_q    <= pick;
+      p1_job_q     <= pick_job;
+      p1_step_q    <= pick_step;
+      p1_unit_q    <= pick_unit;
+      p1_attempt_q <= pick_attempt;
+    end
+  end
 
-  assign pick_step    = next_q[pick_job];
-  assign pick_unit    = info_q[pick_job][pick_step].unit;
-  assign sb_rd_en_o   = pick_any;
-  assign sb_rd_addr_o = {pick_job, pick_step + 1'b1};
+  assign sb_rd_en_o   = p1_valid_q;
+  assign sb_rd_addr_o = {p1_job_q, p1_step_q + 1'b1};
 
   // ===========================================================================
   // Command assembly and output queue
@@ -197,29 +253,33 @@ module vz_cmd_disp
   disp_cmd_t d1_d;
 
   always_comb begin
-    d1_d                     = '0;
-    d1_d.unit                = pick_unit;
-    d1_d.cmd.job             = pick_job;
-    d1_d.cmd.attempt         = attempt_i[pick_job];
-    d1_d.cmd.step            = pick_step;
-    d1_d.cmd.queue           = queue_i[pick_job];
-    d1_d.cmd.log_n           = hdr_i[pick_job].log_n;
-    d1_d.cmd.region_base     = region_base_i[pick_job];
-    d1_d.cmd.region_slots    = hdr_i[pick_job].region_slots;
-    d1_d.cmd.window_base     = hdr_i[pick_job].window_base;
-    d1_d.cmd.window_len_kib  = hdr_i[pick_job].window_len_kib;
+    d1_d             = '0;
+    d1_d.unit        = p1_unit_q;
+    d1_d.cmd.job     = p1_job_q;
+    d1_d.cmd.attempt = p1_attempt_q;
+    d1_d.cmd.step    = p1_step_q;
+    for (int j = 0; j < NumJobs; j++) begin
+      if (p1_pick_q[j]) begin
+        d1_d.cmd.queue          |= queue_i[j];
+        d1_d.cmd.log_n          |= hdr_i[j].log_n;
+        d1_d.cmd.region_base    |= region_base_i[j];
+        d1_d.cmd.region_slots   |= hdr_i[j].region_slots;
+        d1_d.cmd.window_base    |= hdr_i[j].window_base;
+        d1_d.cmd.window_len_kib |= hdr_i[j].window_len_kib;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d1_valid_q <= 1'b0;
     end else begin
-      d1_valid_q <= pick_any;
+      d1_valid_q <= p1_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick_any) begin
+    if (p1_valid_q) begin
       d1_q <= d1_d;
     end
   end
@@ -273,7 +333,6 @@ module vz_cmd_disp
       finished_q <= '0;
       next_q     <= '0;
       pend_q     <= '0;
-      rr_q       <= '0;
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
         for (int s = 0; s < MaxSteps; s++) begin
@@ -289,9 +348,10 @@ module vz_cmd_disp
         end
       end
 
-      if (pick_any) begin
-        next_q[pick_job] <= next_q[pick_job] + 1'b1;
-        rr_q             <= pick_job + 1'b1;
+      for (int j = 0; j < NumJobs; j++) begin
+        if (pick[j]) begin
+          next_q[j] <= next_q[j] + 1'b1;
+        end
       end
 
       // every attempt starts from step 0 with clear counters

@@ -21,6 +21,9 @@ module vz_ram_1r1w #(
   output logic [Width-1:0] rd_data_o
 );
 
+  // The array stays at module scope, where testbenches reach it.
+  logic [Width-1:0] mem[Depth];
+
   // Synthesis refuses arrays above this size, so they are built from
   // platform macros there. Simulation always runs the model below.
 `ifdef SYNTHESIS
@@ -44,8 +47,6 @@ module vz_ram_1r1w #(
       .rd_data_o (rd_data_o)
     );
   end else begin : gen_flops
-    logic [Width-1:0] mem[Depth];
-
     // read before write on the same address returns the old word
     always_ff @(posedge clk_i) begin
       if (wr_en_i) begin

@@ -16,6 +16,9 @@ module vz_ram_sp #(
   output logic [Width-1:0] rd_data_o
 );
 
+  // The array stays at module scope, where testbenches reach it.
+  logic [Width-1:0] mem[Depth];
+
   // Synthesis refuses arrays above this size, so they are built from
   // platform macros there. Simulation always runs the model below.
 `ifdef SYNTHESIS
@@ -38,8 +41,6 @@ module vz_ram_sp #(
       .rd_data_o (rd_data_o)
     );
   end else begin : gen_flops
-    logic [Width-1:0] mem[Depth];
-
     // a write also returns the old word
     always_ff @(posedge clk_i) begin
       if (en_i) begin

@@ -220,8 +220,16 @@ module vz_load_key
   logic                 land;
   logic                 ring_wrap;
 
+  // Memory returns due bursts in any order, so bursts queued beyond the read
+  // latency only delay the oldest one and hold up the landed count. Data
+  // bursts wait while the ports hold as many key bursts as the latency needs,
+  // and the landing window keeps room for bursts that return early.
+  logic [TrkCntW-1:0]   port_out_q;
+  logic                 port_room;
+
   assign at_trailer = (cur_burst_q == limb_bursts_q);
-  assign data_ok    = (issued_q < limit_q) && !inflight_q[KeySlotW];
+  assign port_room  = (port_out_q < TrkCntW'(KeyPortMax));
+  assign data_ok    = (issued_q < limit_q) && !inflight_q[KeySlotW] && port_room;
   assign ring_wrap  = (ring_pos_q == ring_q - 1'b1);
   assign issue_data = bsel_i && !at_trailer;
 
@@ -250,6 +258,7 @@ module vz_load_key
       ring_pos_q  <= '0;
       issued_q    <= '0;
       inflight_q  <= '0;
+      port_out_q  <= '0;
       released_q  <= '0;
       limit_q     <= '0;
     end else if (take) begin
@@ -258,12 +267,14 @@ module vz_load_key
       ring_pos_q  <= '0;
       issued_q    <= '0;
       inflight_q  <= '0;
+      port_out_q  <= '0;
       released_q  <= '0;
       limit_q     <= '0;
     end else begin
       released_q <= key_rel_i.released;
       limit_q    <= released_q + KeyPtrW'(ring_q);
       inflight_q <= inflight_q + (KeySlotW + 1)'(issue_data) - (KeySlotW + 1)'(land);
+      port_out_q <= port_out_q + TrkCntW'(bsel_i) - TrkCntW'(trk_dec_i);
       if (bsel_i) begin
         cur_burst_q <= at_trailer ? '0 : cur_burst_q + 1'b1;
         cur_limb_q  <= at_trailer ? cur_limb_q + 1'b1 : cur_limb_q;
@@ -723,6 +734,13 @@ module vz_load_key
 
   a_inflight_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
     inflight_q <= (KeySlotW + 1)'(KeyWin));
+
+  // trailers pass the port bound, at most one per open key limb
+  a_port_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    port_out_q <= TrkCntW'(KeyPortMax + KeyLimbWin));
+
+  a_port_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    {1'b0, port_out_q} + (TrkCntW + 1)'(bsel_i) >= (TrkCntW + 1)'(trk_dec_i));
 
   for (genvar s = 0; s < KeyWin; s++) begin : gen_land_asserts
     a_land_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)

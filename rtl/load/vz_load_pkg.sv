@@ -61,9 +61,11 @@ package vz_load_pkg;
   localparam int unsigned SkidCntW   = $clog2(SkidDepth + 1);
   localparam int unsigned GroupDepth = 2;
 
-  // key stream: bursts issued past the landed count, key limbs open at once
-  localparam int unsigned KeyWin      = 64;
-  localparam int unsigned KeySlotW    = 6;
+  // key stream: bursts issued past the landed count, bursts at the ports,
+  // key limbs open at once
+  localparam int unsigned KeyWin      = 128;
+  localparam int unsigned KeySlotW    = 7;
+  localparam int unsigned KeyPortMax  = 64;
   localparam int unsigned KeyLimbWin  = 4;
   localparam int unsigned KeyLimbW    = 2;
   localparam int unsigned KeyBurstW   = 13;

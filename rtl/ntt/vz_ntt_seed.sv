@@ -32,9 +32,15 @@ module vz_ntt_seed
   // Storage
   // ===========================================================================
 
-  logic             wr_en;
-  logic [CodeW-1:0] wr_code;
-  logic [CodeW-1:0] rd_code;
+  // Host writes are encoded and registered before they reach the table,
+  // whose every macro takes the write data. A read in the cycle after a
+  // write therefore still returns the old word.
+  logic                 wr_en;
+  logic [    CodeW-1:0] wr_code;
+  logic                 wr_en_q;
+  logic [SeedAddrW-1:0] wr_addr_q;
+  logic [    CodeW-1:0] wr_code_q;
+  logic [    CodeW-1:0] rd_code;
 
   assign wr_en = seed_wr_i.valid && (32'(seed_wr_i.addr) < Depth);
 
@@ -43,14 +49,29 @@ module vz_ntt_seed
     .code_o(wr_code)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_en_q <= wr_en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_en) begin
+      wr_addr_q <= seed_wr_i.addr;
+      wr_code_q <= wr_code;
+    end
+  end
+
   vz_ram_1r1w #(
     .Depth(Depth),
     .Width(CodeW)
   ) u_ram (
     .clk_i    (clk_i),
-    .wr_en_i  (wr_en),
-    .wr_addr_i(seed_wr_i.addr),
-    .wr_data_i(wr_code),
+    .wr_en_i  (wr_en_q),
+    .wr_addr_i(wr_addr_q),
+    .wr_data_i(wr_code_q),
     .rd_en_i  (rd_valid_i),
     .rd_addr_i(rd_addr_i),
     .rd_data_o(rd_code)

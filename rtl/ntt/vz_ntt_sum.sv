@@ -162,11 +162,14 @@ module vz_ntt_sum
     OpHigh  = 2'd3
   } op_e;
 
+  // an operand register ahead of the multiplier, then its stages
+  localparam int unsigned MulLat = MulStages + 1;
+
   localparam int unsigned StepPow32 = 0;
   localparam int unsigned StepMid = 1;
   localparam int unsigned StepRef = 2;
-  localparam int unsigned StepHigh = StepPow32 + MulStages + 1;
-  localparam int unsigned StepAdd1 = StepHigh + MulStages + 1;
+  localparam int unsigned StepHigh = StepPow32 + MulLat + 1;
+  localparam int unsigned StepAdd1 = StepHigh + MulLat + 1;
   localparam int unsigned StepAdd2 = StepAdd1 + 1;
   localparam int unsigned StepDone = StepAdd2 + 1;
 
@@ -223,23 +226,50 @@ module vz_ntt_sum
     endcase
   end
 
+  // The operands and their residues are registered, so that the multiplier
+  // sees flops only, as its own timing assumes.
+  logic             mul_valid_q;
+  op_e              mul_op_q;
+  logic [WordW-1:0] mul_a_q;
+  logic [WordW-1:0] mul_b_q;
+  logic [ ResW-1:0] mul_a_res_q;
+  logic [ ResW-1:0] mul_b_res_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= mul_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid) begin
+      mul_op_q    <= mul_op;
+      mul_a_q     <= mul_a;
+      mul_b_q     <= mul_b;
+      mul_a_res_q <= vz_res127(mul_a);
+      mul_b_res_q <= vz_res127(mul_b);
+    end
+  end
+
   vz_modmul #(
     .Stages(MulStages),
     .tag_t (op_e)
   ) u_mul (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (mul_valid),
+    .in_valid_i (mul_valid_q),
     .shoup_i    (1'b0),
-    .a_i        (mul_a),
-    .a_res_i    (vz_res127(mul_a)),
-    .b_i        (mul_b),
-    .b_res_i    (vz_res127(mul_b)),
+    .a_i        (mul_a_q),
+    .a_res_i    (mul_a_res_q),
+    .b_i        (mul_b_q),
+    .b_res_i    (mul_b_res_q),
     .b_pre_i    ('0),
     .q_i        (mod_q.q),
     .mu_i       (mod_q.mu),
     .k_i        (mod_q.k),
-    .tag_i      (mul_op),
+    .tag_i      (mul_op_q),
     .out_valid_o(res_valid),
     .r_o        (res),
     /* verilator lint_off PINCONNECTEMPTY */

@@ -30,12 +30,10 @@ module vz_spad_side
   // ===========================================================================
 
   logic [NumClients-1:0][SpadGroups-1:0] used;
-  logic [NumClients-1:0]                 full;
   logic [SpadGroups-1:0]                 xfer_group;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      full[c] = &en_i[c];
       for (int g = 0; g < SpadGroups; g++) begin
         used[c][g] = |en_i[c][g*BeatWords+:BeatWords];
       end
@@ -46,13 +44,14 @@ module vz_spad_side
   end
 
   // ===========================================================================
-  // Yield of full-side requests
+  // Yield to aged beats
   // ===========================================================================
 
-  // lost_q counts the cycles a presented beat has lost to requests that fill
-  // the side. At SpadYieldAfter such requests are held back for a cycle, so
-  // full-side forms leave the transfers one cycle in every eight. Requests
-  // that do not fill the side never yield.
+  // lost_q counts the unblocked cycles a presented beat has lost, whichever
+  // compute clients held its group. At SpadYieldAfter every request that uses
+  // the group is held back for a cycle, so the beat is granted in its next
+  // unblocked cycle under any mix of clients. The NTT alone holds a group at
+  // most four cycles, so beside transfers only it never yields.
   logic [SpadGroups-1:0][LostW-1:0] lost_q;
   logic [SpadGroups-1:0]            aged_q;
   logic [NumClients-1:0]            yield;
@@ -60,7 +59,7 @@ module vz_spad_side
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
-      yield[c]     = full[c] && |(aged_q & xfer_group);
+      yield[c]     = |(used[c] & aged_q & xfer_group);
       arb_valid[c] = valid_i[c] && !yield[c];
     end
   end
@@ -81,15 +80,12 @@ module vz_spad_side
   // ===========================================================================
 
   logic [SpadGroups-1:0] taken;
-  logic                  full_gnt;
 
   always_comb begin
-    taken    = '0;
-    full_gnt = 1'b0;
+    taken = '0;
     for (int c = 0; c < NumClients; c++) begin
       if (gnt_o[c]) begin
         taken |= used[c];
-        full_gnt |= full[c];
       end
     end
   end
@@ -106,7 +102,7 @@ module vz_spad_side
     for (int g = 0; g < SpadGroups; g++) begin
       if (!xfer_group[g] || xfer_gnt_o[g]) begin
         lost_d[g] = '0;
-      end else if (full_gnt) begin
+      end else if (!block_i) begin
         lost_d[g] = lost_q[g] + 1'b1;
       end else begin
         lost_d[g] = lost_q[g];
@@ -156,7 +152,7 @@ module vz_spad_side
     assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_gnt_o[g] |-> !taken[g]);
     a_aged_granted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aged_q[g] && xfer_group[g] && !block_i |-> !full_gnt);
+      aged_q[g] && xfer_group[g] && !block_i |-> xfer_gnt_o[g]);
   end
 
   // compute waits count neither blocked cycles nor yields
@@ -176,13 +172,11 @@ module vz_spad_side
     end
   end
 
-  // a request that does not fill the side loses only to another compute grant
+  // an ungranted request lost to a compute grant or yielded to an aged beat
   for (genvar c = 0; c < NumClients; c++) begin : g_assert_client
-    a_partial_first :
+    a_lost_or_yield :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i[c] && !full[c] && !block_i && !gnt_o[c] |-> overlapped[c]);
-    a_yield_full :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) yield[c] |-> full[c]);
+      valid_i[c] && !block_i && !gnt_o[c] |-> overlapped[c] || yield[c]);
     a_cmp_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_wait_q[c] < NumClients + 2);
   end

@@ -405,12 +405,36 @@ module vz_vmu
     err_src[SrcWrite] = wr_err;
   end
 
-  vz_vmu_err u_err (
+  // job fields of each limb, flat for the capture module
+  typedef struct packed {
+    logic [JobW-1:0]     job;
+    logic [AttemptW-1:0] attempt;
+    logic [StepW-1:0]    step;
+    logic [QueueW-1:0]   queue_index;
+    logic [LimbW-1:0]    limb;
+  } err_ctx_t;
+
+  err_ctx_t [NumCtx-1:0] err_ctx;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_err_ctx
+    assign err_ctx[c].job         = ctx[c].owner.job;
+    assign err_ctx[c].attempt     = ctx[c].owner.attempt;
+    assign err_ctx[c].step        = ctx[c].owner.step;
+    assign err_ctx[c].queue_index = ctx[c].owner.queue_index;
+    assign err_ctx[c].limb        = ctx[c].limb;
+  end
+
+  vz_err_capture #(
+    .NumCtx    (NumCtx),
+    .NumSources(NumSources),
+    .ctx_t     (err_ctx_t),
+    .ctx_err_t (ctx_err_t)
+  ) u_err (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .src_i      (err_src),
     .clear_i    (ctx_clear),
-    .ctx_i      (ctx),
+    .ctx_i      (err_ctx),
     .abort_i    (abort),
     .err_event_o(err_event_o),
     .has_err_o  (has_err),
