@@ -9,42 +9,19 @@ module tb_vz_aut;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned Rows = 8192;
-  localparam int unsigned Words = Rows * NumBanks;
+  localparam string UnitName = "aut";
   localparam longint unsigned WatchdogCycles = 1_000_000;
   localparam int unsigned CaseTimeout = 100_000;
-  localparam int unsigned AbortBound = 64;
-  localparam int unsigned AbortDelay = 4;
+  localparam int unsigned PoisonBank = 77;
   localparam real MinRowRate = 0.95;
   localparam int unsigned MaxN = 1 << LogNMax;
   localparam int unsigned MaxCaseWords = 3 * MaxN;
 
+`include "vz_unit_bench.svh"
+
   // ===========================================================================
-  // Clock, reset and device under test
+  // Device under test
   // ===========================================================================
-
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #1.39 clk = ~clk;
-
-  step_cmd_t                  step_cmd;
-  logic                       step_valid;
-  logic                       step_ready;
-  unit_prog_t                 unit_prog;
-  prog_query_t                prog_query;
-  logic         [  LimbW-1:0] prog_count;
-  mod_rd_req_t                mod_req;
-  mod_rd_rsp_t                mod_rsp;
-  logic         [NumJobs-1:0] abort_mask;
-  logic         [NumJobs-1:0] busy;
-  err_event_t                 err_event;
-  spad_rd_req_t               rd_req;
-  logic                       rd_gnt;
-  spad_rd_rsp_t               rd_rsp;
-  spad_wr_req_t               wr_req;
-  logic                       wr_gnt;
 
   vz_aut #(
     .Cfg(VzSimCfg)
@@ -69,13 +46,10 @@ module tb_vz_aut;
     .spad_wr_gnt_i(wr_gnt)
   );
 
-  assign mod_rsp = '0;
-
   // ===========================================================================
   // Reference data
   // ===========================================================================
 
-  string              vec_dir;
   logic        [31:0] case_in    [MaxCaseWords];
   logic        [31:0] case_exp   [MaxCaseWords];
   logic        [31:0] case_cfg   [           4];
@@ -101,156 +75,33 @@ module tb_vz_aut;
   endtask
 
   // ===========================================================================
-  // Scratchpad stand-in
+  // Request shapes and first write
   // ===========================================================================
 
-  // Grants are refused at random. A read samples the array at the end of its
-  // grant cycle and a write lands one cycle after its grant.
-  logic            [31:0] spad              [        Words];
-  int unsigned            rd_refuse_pct;
-  int unsigned            wr_refuse_pct;
-  logic                   rd_refuse_q;
-  logic                   wr_refuse_q;
-  spad_rd_rsp_t           rd_pipe_q         [SpadRdLatency];
-  spad_wr_req_t           wr_pend_q;
-  logic                   wr_pend_valid_q;
-  longint unsigned        cycle;
-  longint unsigned        rd_grants;
-  longint unsigned        wr_grants;
-  longint unsigned        first_read_cycle;
-  longint unsigned        first_write_cycle;
-  longint unsigned        last_write_cycle;
-  longint unsigned        last_read_cycle;
-  bit                     poison_next;
-  int unsigned            shape_errors;
-
-  assign rd_gnt = rd_req.valid && !rd_refuse_q;
-  assign wr_gnt = wr_req.valid && !wr_refuse_q;
-  assign rd_rsp = rd_pipe_q[SpadRdLatency-1];
-
-  function automatic int unsigned phys_index(input int unsigned page, input int unsigned rel);
-    return int'(vz_spad_row(PageW'(page), RelAddrW'(rel))) * NumBanks +
-      int'(vz_skew_bank(RelAddrW'(rel)));
-  endfunction
-
-  always @(posedge clk) begin
-    cycle       <= cycle + 1;
-    rd_refuse_q <= ($urandom_range(99) < rd_refuse_pct);
-    wr_refuse_q <= ($urandom_range(99) < wr_refuse_pct);
-
-    for (int s = SpadRdLatency - 1; s > 0; s--) begin
-      rd_pipe_q[s] <= rd_pipe_q[s-1];
-    end
-    rd_pipe_q[0].valid  <= rd_gnt;
-    rd_pipe_q[0].poison <= '0;
-    if (rd_gnt) begin
-      rd_grants       <= rd_grants + 1;
-      last_read_cycle <= cycle;
-      if (first_read_cycle == 0) first_read_cycle <= cycle;
-      // a double error on one bank of the next granted read
-      if (poison_next) begin
-        rd_pipe_q[0].poison <= NumBanks'(1) << 77;
-        poison_next <= 1'b0;
-      end
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        rd_pipe_q[0].data[b] <= rd_req.en[b] ? spad[int'(rd_req.row[b])*NumBanks+b] : 'x;
-      end
-    end
-    if (wr_pend_valid_q) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (wr_pend_q.en[b]) begin
-          spad[int'(wr_pend_q.row[b])*NumBanks+b] <= wr_pend_q.data[b];
-        end
-      end
-    end
-    wr_pend_valid_q <= wr_gnt;
-    wr_pend_q       <= wr_req;
-
-    // the scratchpad shares the reset, so nothing granted before it returns
-    if (!rst_n) begin
-      for (int s = 0; s < SpadRdLatency; s++) begin
-        rd_pipe_q[s].valid <= 1'b0;
-      end
-      wr_pend_valid_q <= 1'b0;
-    end
-    if (wr_gnt) begin
-      wr_grants        <= wr_grants + 1;
-      last_write_cycle <= cycle;
-      if (first_write_cycle == 0) first_write_cycle <= cycle;
-    end
-
-    // every request of the unit is one whole row
-    if (rst_n && rd_req.valid && (rd_req.en != '1 || rd_req.row != {NumBanks{rd_req.row[0]}})) begin
-      shape_errors <= shape_errors + 1;
-      $display("[%0d] read request is not one whole row", cycle);
-    end
-    if (rst_n && wr_req.valid && (wr_req.en != '1 || wr_req.row != {NumBanks{wr_req.row[0]}})) begin
-      shape_errors <= shape_errors + 1;
-      $display("[%0d] write request is not one whole row", cycle);
-    end
-  end
-
-  // ===========================================================================
-  // Progress counters and integrity stand-in
-  // ===========================================================================
-
-  int unsigned     limbs_done        [NumJobs] [16];
-  int unsigned     starts            [NumJobs] [16];
-  int unsigned     err_count;
-  err_event_t      last_err;
-  longint unsigned first_start_cycle;
-  longint unsigned last_limb_cycle;
-  int unsigned     abort_timer       [NumJobs];
+  int unsigned     shape_errors;
   int unsigned     mod_requests;
-
-  assign prog_count = LimbW'(limbs_done[prog_query.job][prog_query.step]);
+  longint unsigned first_write_cycle;
 
   always @(posedge clk) begin
+    if (wr_gnt && (first_write_cycle == 0)) first_write_cycle <= cycle;
     if (rst_n) begin
       if (mod_req.valid) mod_requests <= mod_requests + 1;
-      if (unit_prog.start.valid) begin
-        starts[unit_prog.start.job][unit_prog.start.step] <=
-          starts[unit_prog.start.job][unit_prog.start.step] + 1;
-        if (first_start_cycle == 0) first_start_cycle <= cycle;
-      end
-      if (unit_prog.limb.valid) begin
-        limbs_done[unit_prog.limb.job][unit_prog.limb.step] <=
-          limbs_done[unit_prog.limb.job][unit_prog.limb.step] + 1;
-        last_limb_cycle <= cycle;
-      end
-      if (err_event.valid) begin
-        err_count <= err_count + 1;
-        last_err <= err_event;
-        abort_timer[err_event.job] <= AbortDelay;
-        $display("[%0d] error event: job %0d attempt %0d cause %0d limb %0d detail %h", cycle,
-                 err_event.job, err_event.attempt, err_event.cause, err_event.limb,
-                 err_event.detail);
-      end
-    end
 
-    // the integrity unit aborts a reported job a few cycles later
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      if (abort_timer[j] == 1) abort_mask[j] <= 1'b1;
-      if (abort_timer[j] != 0) abort_timer[j] <= abort_timer[j] - 1;
+      // every request of the unit is one whole row
+      if (rd_req.valid && (rd_req.en != '1 || rd_req.row != {NumBanks{rd_req.row[0]}})) begin
+        shape_errors <= shape_errors + 1;
+        $display("[%0d] read request is not one whole row", cycle);
+      end
+      if (wr_req.valid && (wr_req.en != '1 || wr_req.row != {NumBanks{wr_req.row[0]}})) begin
+        shape_errors <= shape_errors + 1;
+        $display("[%0d] write request is not one whole row", cycle);
+      end
     end
   end
 
   // ===========================================================================
   // Drivers
   // ===========================================================================
-
-  int unsigned passed;
-  int unsigned failed;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-      $display("[%0d] PASS %s", cycle, what);
-    end else begin
-      failed++;
-      $display("[%0d] FAIL %s", cycle, what);
-    end
-  endtask
 
   task automatic send_step(
     input int unsigned job, input int unsigned attempt, input int unsigned step,
@@ -277,19 +128,8 @@ module tb_vz_aut;
     cmd.region_base         = PageW'(page);
     cmd.region_slots        = SlotW'(16);
     cmd.rec                 = rec_words_t'(rec);
-    @(negedge clk);
-    step_cmd   = cmd;
-    step_valid = 1'b1;
-    @(posedge clk);
-    while (!step_ready) @(posedge clk);
-    @(negedge clk);
-    step_valid = 1'b0;
+    issue_step(cmd);
   endtask
-
-  function automatic int unsigned slot_addr(input int unsigned slot, input int unsigned log_n,
-                                            input int unsigned word);
-    return (slot << log_n) + word;
-  endfunction
 
   // write the case input into slots, and a marker into the result slots
   task automatic put_limbs(input int unsigned page, input int unsigned slot_in,
@@ -322,48 +162,6 @@ module tb_vz_aut;
     end
     return bad;
   endfunction
-
-  task automatic wait_limbs(input int unsigned job, input int unsigned step,
-                            input int unsigned limbs, output bit ok);
-    int unsigned t;
-    t = 0;
-    while ((limbs_done[job][step] < limbs) && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = (limbs_done[job][step] == limbs);
-  endtask
-
-  task automatic wait_idle(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (busy[job] && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = !busy[job];
-  endtask
-
-  // wait for the stand-in abort of a job, its drain, then retire the attempt
-  task automatic settle_abort(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (!abort_mask[job] && (t < 2000)) begin
-      @(posedge clk);
-      t++;
-    end
-    wait_idle(job, ok);
-    ok = ok && abort_mask[job];
-    repeat (4) @(posedge clk);
-    abort_mask[job] = 1'b0;
-  endtask
-
-  task automatic clear_job(input int unsigned job);
-    for (int unsigned s = 0; s < 16; s++) begin
-      limbs_done[job][s] = 0;
-      starts[job][s]     = 0;
-    end
-  endtask
 
   // one step of a case on fresh slots; returns whether all limbs finished
   task automatic run_case(input string name, input int unsigned job, input int unsigned page,
@@ -673,41 +471,12 @@ module tb_vz_aut;
   // ===========================================================================
 
   initial begin
-    if (!$value$plusargs("vec=%s", vec_dir)) begin
-      vec_dir = "build/aut/vec";
-    end
+    load_vectors(1'b0);
 
-    passed            = 0;
-    failed            = 0;
-    cycle             = 0;
-    rd_grants         = 0;
-    wr_grants         = 0;
     shape_errors      = 0;
-    err_count         = 0;
     mod_requests      = 0;
-    first_start_cycle = 0;
-    first_read_cycle  = 0;
     first_write_cycle = 0;
-    last_write_cycle  = 0;
-    last_read_cycle   = 0;
-    poison_next       = 1'b0;
-    rd_refuse_pct     = 20;
-    wr_refuse_pct     = 20;
-    abort_mask        = '0;
-    step_valid        = 1'b0;
-    step_cmd          = '0;
-    wr_pend_valid_q   = 1'b0;
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      abort_timer[j] = 0;
-    end
-    for (int s = 0; s < SpadRdLatency; s++) begin
-      rd_pipe_q[s].valid = 1'b0;
-    end
-
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    start_bench();
 
     case_match("rand12", 1, 0);
     case_match("neg12", 2, 16);
@@ -737,22 +506,7 @@ module tb_vz_aut;
 
     check((err_count == 5) && (shape_errors == 0) && (mod_requests == 0),
           "only the injected faults raised errors, every request was one whole row");
-    $display("test-aut: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_vz_aut failed");
-    end
-    $finish;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-
-  always @(posedge clk) begin
-    if (cycle > WatchdogCycles) begin
-      $display("test-aut: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog expired at cycle %0d", cycle);
-    end
+    finish_bench();
   end
 
 endmodule

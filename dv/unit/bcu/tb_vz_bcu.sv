@@ -9,46 +9,24 @@ module tb_vz_bcu;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned Rows = 8192;
-  localparam int unsigned Words = Rows * NumBanks;
+  localparam string UnitName = "bcu";
   localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned CaseTimeout = 400_000;
-  localparam int unsigned AbortBound = 64;
-  localparam int unsigned AbortDelay = 4;
+  localparam int unsigned PoisonBank = 0;
   localparam int unsigned MaxCaseWords = 64 * 4096;
   localparam int unsigned NumCfg = 7;
   localparam real MinProductRate = 0.9 * 64.0;
 
+`include "vz_unit_bench.svh"
+
   // ===========================================================================
-  // Clock, reset and device under test
+  // Device under test
   // ===========================================================================
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #1.39 clk = ~clk;
-
-  step_cmd_t                  step_cmd;
-  logic                       step_valid;
-  logic                       step_ready;
-  unit_prog_t                 unit_prog;
-  prog_query_t                prog_query;
-  logic         [  LimbW-1:0] prog_count;
-  mod_rd_req_t                mod_req;
-  mod_rd_rsp_t                mod_rsp;
-  logic         [NumJobs-1:0] abort_mask;
-  logic         [NumJobs-1:0] busy;
-  err_event_t                 err_event;
   const_req_t                 const_req;
   logic                       const_req_ready;
   const_beat_t                const_beat;
   logic         [        7:0] ecc_corr;
-  spad_rd_req_t               rd_req;
-  logic                       rd_gnt;
-  spad_rd_rsp_t               rd_rsp;
-  spad_wr_req_t               wr_req;
-  logic                       wr_gnt;
 
   vz_bcu #(
     .Cfg(VzSimCfg)
@@ -77,16 +55,10 @@ module tb_vz_bcu;
     .spad_wr_gnt_i    (wr_gnt)
   );
 
-  assign prog_count = '0;
-
   // ===========================================================================
   // Reference data
   // ===========================================================================
 
-  string       vec_dir;
-  logic [31:0] mod_q_tab [   NumModuli];
-  logic [32:0] mod_mu_tab[   NumModuli];
-  logic [ 7:0] mod_k_tab [   NumModuli];
   logic [31:0] case_cfg  [      NumCfg];
   logic [31:0] case_in   [MaxCaseWords];
   logic [31:0] case_const[  ConstWords];
@@ -136,94 +108,25 @@ module tb_vz_bcu;
   endfunction
 
   // ===========================================================================
-  // Scratchpad stand-in
+  // Request shapes and ECC counter
   // ===========================================================================
 
-  // Grants are refused at random. A read samples the array at the end of its
-  // grant cycle and a write lands one cycle after its grant, so only a read
-  // granted two or more cycles after a write sees the written word.
-  logic            [31:0] spad             [        Words];
-  int unsigned            rd_refuse_pct;
-  int unsigned            wr_refuse_pct;
-  logic                   rd_refuse_q;
-  logic                   wr_refuse_q;
-  spad_rd_rsp_t           rd_pipe_q        [SpadRdLatency];
-  spad_wr_req_t           wr_pend_q;
-  logic                   wr_pend_valid_q;
-  longint unsigned        cycle;
-  longint unsigned        rd_grants;
-  longint unsigned        wr_grants;
-  longint unsigned        first_read_cycle;
-  longint unsigned        last_write_cycle;
-  longint unsigned        last_read_cycle;
-  bit                     poison_next;
-  int unsigned            conflict_errors;
-
-  assign rd_gnt = rd_req.valid && !rd_refuse_q;
-  assign wr_gnt = wr_req.valid && !wr_refuse_q;
-  assign rd_rsp = rd_pipe_q[SpadRdLatency-1];
-
-  function automatic int unsigned phys_index(input int unsigned page, input int unsigned rel);
-    return int'(vz_spad_row(PageW'(page), RelAddrW'(rel))) * NumBanks +
-        int'(vz_skew_bank(RelAddrW'(rel)));
-  endfunction
+  int unsigned conflict_errors;
+  int unsigned ecc_corr_count;
 
   always @(posedge clk) begin
-    cycle       <= cycle + 1;
-    rd_refuse_q <= ($urandom_range(99) < rd_refuse_pct);
-    wr_refuse_q <= ($urandom_range(99) < wr_refuse_pct);
+    if (rst_n) begin
+      ecc_corr_count <= ecc_corr_count + int'(ecc_corr);
 
-    // read sample, then last cycle's write, then this cycle's write
-    for (int s = SpadRdLatency - 1; s > 0; s--) begin
-      rd_pipe_q[s] <= rd_pipe_q[s-1];
-    end
-    rd_pipe_q[0].valid  <= rd_gnt;
-    rd_pipe_q[0].poison <= '0;
-    if (rd_gnt) begin
-      rd_grants       <= rd_grants + 1;
-      last_read_cycle <= cycle;
-      if (first_read_cycle == 0) first_read_cycle <= cycle;
-      // a double error on the lowest bank of the next granted read
-      if (poison_next) begin
-        for (int b = NumBanks - 1; b >= 0; b--) begin
-          if (rd_req.en[b]) rd_pipe_q[0].poison <= NumBanks'(1) << b;
-        end
-        poison_next <= 1'b0;
+      // every request of the unit covers 64 distinct banks
+      if (rd_req.valid && ($countones(rd_req.en) != 64)) begin
+        conflict_errors <= conflict_errors + 1;
+        $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
       end
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        rd_pipe_q[0].data[b] <= rd_req.en[b] ? spad[int'(rd_req.row[b])*NumBanks+b] : 'x;
+      if (wr_req.valid && ($countones(wr_req.en) != 64)) begin
+        conflict_errors <= conflict_errors + 1;
+        $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
       end
-    end
-    if (wr_pend_valid_q) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (wr_pend_q.en[b]) begin
-          spad[int'(wr_pend_q.row[b])*NumBanks+b] <= wr_pend_q.data[b];
-        end
-      end
-    end
-    wr_pend_valid_q <= wr_gnt;
-    wr_pend_q       <= wr_req;
-
-    // the scratchpad shares the reset, so nothing granted before it returns
-    if (!rst_n) begin
-      for (int s = 0; s < SpadRdLatency; s++) begin
-        rd_pipe_q[s].valid <= 1'b0;
-      end
-      wr_pend_valid_q <= 1'b0;
-    end
-    if (wr_gnt) begin
-      wr_grants        <= wr_grants + 1;
-      last_write_cycle <= cycle;
-    end
-
-    // every request of the unit covers 64 distinct banks
-    if (rst_n && rd_req.valid && ($countones(rd_req.en) != 64)) begin
-      conflict_errors <= conflict_errors + 1;
-      $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
-    end
-    if (rst_n && wr_req.valid && ($countones(wr_req.en) != 64)) begin
-      conflict_errors <= conflict_errors + 1;
-      $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
     end
   end
 
@@ -307,72 +210,8 @@ module tb_vz_bcu;
   end
 
   // ===========================================================================
-  // Modulus table, progress counters and integrity stand-in
-  // ===========================================================================
-
-  logic            [NumModuli-1:0] mod_ded_inject;
-  int unsigned                     limbs_done        [NumJobs] [16];
-  int unsigned                     starts            [NumJobs] [16];
-  int unsigned                     err_count;
-  err_event_t                      last_err;
-  int unsigned                     ecc_corr_count;
-  longint unsigned                 first_start_cycle;
-  longint unsigned                 last_limb_cycle;
-  int unsigned                     abort_timer       [NumJobs];
-
-  always @(posedge clk) begin
-    mod_rsp.valid           <= mod_req.valid;
-    mod_rsp.ded             <= mod_req.valid && mod_ded_inject[mod_req.index];
-    mod_rsp.entry.q         <= mod_q_tab[mod_req.index];
-    mod_rsp.entry.mu        <= mod_mu_tab[mod_req.index];
-    mod_rsp.entry.k         <= mod_k_tab[mod_req.index][5:0];
-    mod_rsp.entry.max_log_n <= LogNW'(16);
-    mod_rsp.entry.valid     <= 1'b1;
-
-    if (rst_n) begin
-      if (unit_prog.start.valid) begin
-        starts[unit_prog.start.job][unit_prog.start.step] <=
-          starts[unit_prog.start.job][unit_prog.start.step] + 1;
-        if (first_start_cycle == 0) first_start_cycle <= cycle;
-      end
-      if (unit_prog.limb.valid) begin
-        limbs_done[unit_prog.limb.job][unit_prog.limb.step] <=
-          limbs_done[unit_prog.limb.job][unit_prog.limb.step] + 1;
-        last_limb_cycle <= cycle;
-      end
-      ecc_corr_count <= ecc_corr_count + int'(ecc_corr);
-      if (err_event.valid) begin
-        err_count <= err_count + 1;
-        last_err <= err_event;
-        abort_timer[err_event.job] <= AbortDelay;
-        $display("[%0d] error event: job %0d cause %0d limb %0d detail %h", cycle, err_event.job,
-                 err_event.cause, err_event.limb, err_event.detail);
-      end
-    end
-
-    // the integrity unit aborts a reported job a few cycles later
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      if (abort_timer[j] == 1) abort_mask[j] <= 1'b1;
-      if (abort_timer[j] != 0) abort_timer[j] <= abort_timer[j] - 1;
-    end
-  end
-
-  // ===========================================================================
   // Drivers
   // ===========================================================================
-
-  int unsigned passed;
-  int unsigned failed;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-      $display("[%0d] PASS %s", cycle, what);
-    end else begin
-      failed++;
-      $display("[%0d] FAIL %s", cycle, what);
-    end
-  endtask
 
   // one step of the current case; slots follow the case's limb counts
   typedef struct {
@@ -410,19 +249,8 @@ module tb_vz_bcu;
     cmd.region_base         = PageW'(run.page);
     cmd.region_slots        = SlotW'(255);
     cmd.rec                 = rec_words_t'(rec);
-    @(negedge clk);
-    step_cmd   = cmd;
-    step_valid = 1'b1;
-    @(posedge clk);
-    while (!step_ready) @(posedge clk);
-    @(negedge clk);
-    step_valid = 1'b0;
+    issue_step(cmd);
   endtask
-
-  function automatic int unsigned slot_addr(input int unsigned slot, input int unsigned log_n,
-                                            input int unsigned word);
-    return (slot << log_n) + word;
-  endfunction
 
   // the case's source limbs into the run's slots, its block into memory
   task automatic put_case(input run_t run);
@@ -463,7 +291,7 @@ module tb_vz_bcu;
   endfunction
 
   // waits for the step's limbs; each limb is compared as it is reported
-  task automatic wait_limbs(input run_t run, output bit ok, output int unsigned bad);
+  task automatic wait_results(input run_t run, output bit ok, output int unsigned bad);
     int unsigned t;
     int unsigned seen;
     t    = 0;
@@ -479,36 +307,6 @@ module tb_vz_bcu;
       t++;
     end
     ok = (limbs_done[run.job][run.step] == out_limbs());
-  endtask
-
-  task automatic wait_idle(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (busy[job] && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = !busy[job];
-  endtask
-
-  // wait for the stand-in abort of a job, its drain, then retire the attempt
-  task automatic settle_abort(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (!abort_mask[job] && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    wait_idle(job, ok);
-    repeat (4) @(posedge clk);
-    abort_mask[job] = 1'b0;
-  endtask
-
-  task automatic clear_job(input int unsigned job);
-    for (int unsigned s = 0; s < 16; s++) begin
-      limbs_done[job][s] = 0;
-      starts[job][s]     = 0;
-    end
   endtask
 
   function automatic run_t make_run(input int unsigned job, input int unsigned page);
@@ -540,7 +338,7 @@ module tb_vz_bcu;
     run = make_run(job, page);
     put_case(run);
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     wait_idle(job, idle);
     bad_tmp = 0;
     if (cf_op == 0) begin
@@ -573,7 +371,7 @@ module tb_vz_bcu;
     grants_before    = rd_grants;
     first_read_cycle = 0;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     span   = last_limb_cycle - first_read_cycle;
     rate   = 64.0 * real'(rd_grants - grants_before) / real'(span);
     steady = 64.0 * real'(rd_grants - grants_before) / real'(last_read_cycle - first_read_cycle + 1);
@@ -610,10 +408,41 @@ module tb_vz_bcu;
     bad = 0;
     for (int unsigned i = 0; i < 3; i++) begin
       load_case(names[i]);
-      wait_limbs(runs[i], ok, bad);
+      wait_results(runs[i], ok, bad);
       all_ok &= ok && (bad == 0);
     end
     check(all_ok, "lincomb, extension and rescale queued back to back all match");
+  endtask
+
+  // more steps than the queue holds, sent back to back
+  int unsigned step_held;
+
+  always @(posedge clk) begin
+    if (rst_n && step_valid && !step_ready) step_held++;
+  end
+
+  task automatic case_queue_full();
+    run_t        runs [5];
+    bit          ok;
+    bit          all_ok;
+    int unsigned bad;
+    int unsigned held;
+    all_ok = 1'b1;
+    load_case("lc");
+    for (int unsigned i = 0; i < 5; i++) begin
+      clear_job(25 + i);
+      runs[i] = make_run(25 + i, 16 * i);
+      put_case(runs[i]);
+    end
+    held = step_held;
+    for (int unsigned i = 0; i < 5; i++) send_step(runs[i]);
+    bad = 0;
+    for (int unsigned i = 0; i < 5; i++) begin
+      wait_results(runs[i], ok, bad);
+      all_ok &= ok && (bad == 0);
+    end
+    check(step_held > held, "a step held while the queue is full");
+    check(all_ok, "five lincomb steps sent back to back all match");
   endtask
 
   // single error in a constant corrected and counted, double error reported
@@ -638,8 +467,8 @@ module tb_vz_bcu;
       t++;
     end
     @(negedge clk);
-    dut.u_ctrl.u_const.gen_bank[3].u_ram.gen_flops.mem[0] ^= 39'h10_0000;
-    wait_limbs(run, ok, bad);
+    dut.u_ctrl.u_const.gen_bank[3].u_ram.mem[0] ^= 39'h10_0000;
+    wait_results(run, ok, bad);
     check(ok && (bad == 0), "constant single error: results still match");
     check(ecc_corr_count == corr_before + 1, "constant single error corrected and counted once");
 
@@ -656,7 +485,7 @@ module tb_vz_bcu;
     end
     @(negedge clk);
     // "lc" has five sources, so word 6 is bank 6 of row 0
-    dut.u_ctrl.u_const.gen_bank[6].u_ram.gen_flops.mem[0] ^= 39'h0_0000_0003;
+    dut.u_ctrl.u_const.gen_bank[6].u_ram.mem[0] ^= 39'h0_0000_0003;
     settle_abort(10, ok);
     check(
         ok && (err_count == errs_before + 1) && (last_err.cause == CauseConstDed) &&
@@ -667,7 +496,7 @@ module tb_vz_bcu;
     clear_job(10);
     run.attempt = 2;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     check(ok && (bad == 0), "constant double error: the next attempt completes");
   endtask
 
@@ -734,7 +563,7 @@ module tb_vz_bcu;
     clear_job(11 + which);
     run.attempt = 2;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     check(ok && (bad == 0), $sformatf("%s fault: the next attempt completes", what));
   endtask
 
@@ -773,7 +602,7 @@ module tb_vz_bcu;
     clear_job(14);
     run.attempt = 2;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     check(ok && (bad == 0), "abort: the job runs again afterwards");
   endtask
 
@@ -790,7 +619,7 @@ module tb_vz_bcu;
     rd_refuse_pct = 10;
     wr_refuse_pct = 85;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     bad_tmp = 0;
     for (int unsigned l = 0; l < cf_sources; l++) begin
       bad_tmp += diff_limb(1, run, l);
@@ -826,7 +655,7 @@ module tb_vz_bcu;
     clear_job(24);
     run.attempt = 2;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     check(ok && (bad == 0), "abort during the fetch: the next attempt completes");
   endtask
 
@@ -884,7 +713,7 @@ module tb_vz_bcu;
     clear_job(17);
     run.attempt = 2;
     send_step(run);
-    wait_limbs(run, ok, bad);
+    wait_results(run, ok, bad);
     check(ok && (bad == 0) && (starts[17][0] == 1),
           "step taken in the first cycle after reset completes");
   endtask
@@ -894,50 +723,15 @@ module tb_vz_bcu;
   // ===========================================================================
 
   initial begin
-    if (!$value$plusargs("vec=%s", vec_dir)) begin
-      vec_dir = "build/bcu/vec";
-    end
-    $readmemh({vec_dir, "/mod_q.hex"}, mod_q_tab);
-    $readmemh({vec_dir, "/mod_mu.hex"}, mod_mu_tab);
-    $readmemh({vec_dir, "/mod_k.hex"}, mod_k_tab);
-    if (mod_q_tab[1] !== 32'hfff0_0001) begin
-      $fatal(1, "reference vectors missing in %s", vec_dir);
-    end
+    load_vectors(1'b1);
 
-    passed            = 0;
-    failed            = 0;
-    cycle             = 0;
-    rd_grants         = 0;
-    wr_grants         = 0;
-    conflict_errors   = 0;
-    err_count         = 0;
-    ecc_corr_count    = 0;
-    first_start_cycle = 0;
-    first_read_cycle  = 0;
-    last_write_cycle  = 0;
-    last_read_cycle   = 0;
-    const_reqs        = 0;
-    poison_next       = 1'b0;
-    rd_refuse_pct     = 20;
-    wr_refuse_pct     = 20;
-    const_ready_pct   = 60;
-    const_fast        = 1'b0;
-    mod_ded_inject    = '0;
-    abort_mask        = '0;
-    step_valid        = 1'b0;
-    step_cmd          = '0;
-    wr_pend_valid_q   = 1'b0;
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      abort_timer[j] = 0;
-    end
-    for (int s = 0; s < SpadRdLatency; s++) begin
-      rd_pipe_q[s].valid = 1'b0;
-    end
-
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    conflict_errors = 0;
+    step_held       = 0;
+    ecc_corr_count  = 0;
+    const_reqs      = 0;
+    const_ready_pct = 60;
+    const_fast      = 1'b0;
+    start_bench();
 
     run_case("ext_1_1", 1, 0);
     run_case("ext_1_12", 1, 0);
@@ -956,6 +750,7 @@ module tb_vz_bcu;
     run_case("lcmax", 7, 0);
     run_case("lcsmall", 8, 1);
     case_mix();
+    case_queue_full();
     case_throughput("tp", 18, 0);
     case_throughput("ext_1_36", 19, 0);
     case_const_ecc();
@@ -970,22 +765,7 @@ module tb_vz_bcu;
 
     check(conflict_errors == 0, "every request covers 64 distinct banks");
     check(err_count == 6, "only the injected faults raised errors");
-    $display("test-bcu: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_vz_bcu failed");
-    end
-    $finish;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-
-  always @(posedge clk) begin
-    if (cycle > WatchdogCycles) begin
-      $display("test-bcu: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog expired at cycle %0d", cycle);
-    end
+    finish_bench();
   end
 
 endmodule

@@ -1611,6 +1611,88 @@ module tb_vz_cmd;
     wait_idle("dependency beside other queues");
   endtask
 
+  // every job-table entry can be taken after a DEPENDENCY in queue 0
+  task automatic test_full_table();
+    dwords_t     w;
+    logic [31:0] d;
+    int          n;
+    $display("-- full job table");
+
+    // a DEPENDENCY in queue 0 while every other entry is free
+    queue_setup(0, 2, 2);
+    std_job(w, 32'h6000_1000, 12, 1, 4, 1'b0);
+    w[1][4:0] = 5'd20;
+    desc_seal(w);
+    put_desc(0, w, exp_status(w[0], 0, StatusInvalid, 8'd1));
+    std_job(w, 32'h6000_1001, 12, 1, 4, 1'b1);
+    put_desc(0, w, exp_status(w[0], 0, StatusDependency, 8'd0));
+    doorbell(0);
+    wait_done(100000, "dependency in an empty table");
+    wr(RegQueueFail, 32'hFFFF);
+    wait_idle("dependency in an empty table");
+
+    // the same with the two lowest entries held by stalled jobs of queue 1
+    unit_ready_pct = 0;
+    queue_setup(1, 2, 2);
+    for (int k = 0; k < 2; k++) begin
+      std_job(w, 32'h6000_1100 + 32'(k), 12, 1, 4, 1'b0);
+      put_desc(1, w, exp_ok(w[0], 0));
+    end
+    doorbell(1);
+    n = 0;
+    do begin
+      repeat (10) @(posedge clk);
+      rd(RegStatus, d);
+      n++;
+    end while (d[13:8] != 6'd2 && n < 500);
+    check(d[13:8] == 6'd2, "two stalled jobs hold their entries");
+    queue_setup(0, 2, 2);
+    std_job(w, 32'h6000_1002, 12, 1, 4, 1'b0);
+    w[1][4:0] = 5'd20;
+    desc_seal(w);
+    put_desc(0, w, exp_status(w[0], 0, StatusInvalid, 8'd1));
+    std_job(w, 32'h6000_1003, 12, 1, 4, 1'b1);
+    put_desc(0, w, exp_status(w[0], 0, StatusDependency, 8'd0));
+    doorbell(0);
+    n = 0;
+    while (exp_q[0].size() != 0 && n < 5000) begin
+      service();
+      repeat (20) @(posedge clk);
+      n++;
+    end
+    check(exp_q[0].size() == 0, "dependency beside stalled jobs retired");
+    unit_ready_pct = 100;
+    wait_done(100000, "dependency beside stalled jobs");
+    wr(RegQueueFail, 32'hFFFF);
+    wait_idle("dependency beside stalled jobs");
+
+    unit_ready_pct = 0;
+    for (int q = 0; q < NumQueues; q++) queue_setup(q, 2, 2);
+    for (int q = 0; q < NumQueues; q++) begin
+      for (int k = 0; k < 3; k++) begin
+        std_job(w, 32'h6000_0000 + 32'(q * 16 + k), 12, 1, 4, 1'b0);
+        put_desc(q, w, exp_ok(w[0], 0));
+      end
+      doorbell(q);
+    end
+
+    // with the units stalled every entry is held until the table is full
+    n = 0;
+    do begin
+      repeat (10) @(posedge clk);
+      rd(RegStatus, d);
+      n++;
+    end while (d[13:8] != 6'(NumJobs) && n < 500);
+    check(d[13:8] == 6'(NumJobs), "every job-table entry taken");
+
+    unit_ready_pct = 100;
+    wait_done(400000, "full job table");
+    wait_idle("full job table");
+
+    // later tests count fetches of ring slots that this one used as well
+    desc_fetch_count.delete();
+  endtask
+
   // a small completion ring that wraps, and is held full
   task automatic test_cpl_ring();
     dwords_t     w;
@@ -2035,6 +2117,7 @@ module tb_vz_cmd;
     test_modtab();
     test_validation();
     test_wait_prev();
+    test_full_table();
     test_cpl_ring();
     test_reservation();
     test_cpl_errors();

@@ -1461,6 +1461,26 @@ module tb_vz_load;
     check(seen == desc_log.size(), "no stray descriptor beats");
   endtask
 
+  // more steps than contexts and queue places, sent back to back
+  int unsigned step_refused;
+
+  always @(posedge clk) begin
+    if (rst_n && step_valid && !step_ready) step_refused++;
+  end
+
+  task automatic t_queue_full;
+    LoadCase     c       [7];
+    int unsigned refused;
+    for (int i = 0; i < 7; i++) begin
+      c[i] = new($sformatf("queued step %0d", i), 25 + i, 12, 2, 2 * i, 2);
+      build_case(c[i]);
+    end
+    refused = step_refused;
+    for (int i = 0; i < 7; i++) send_case(c[i]);
+    check(step_refused > refused, "a step held while the queue is full");
+    for (int i = 0; i < 7; i++) wait_done(c[i], 40000);
+  endtask
+
   task automatic t_descriptor_error;
     int unsigned k;
     for (int unsigned b = 0; b < 16; b++) mem[(DescWindow + 8192) / 64 + b] = {16{$urandom}};
@@ -2032,6 +2052,7 @@ module tb_vz_load;
     failed        = 0;
     cycle         = 0;
     stray_reports = 0;
+    step_refused  = 0;
     beats_seen    = 0;
     auto_abort    = 1'b1;
     r_in_order    = 1'b0;
@@ -2064,6 +2085,7 @@ module tb_vz_load;
     t_reverse_memory();
     t_big_limb();
     t_concurrent();
+    t_queue_full();
     t_descriptor_error();
     t_checksum();
     t_range();

@@ -9,45 +9,23 @@ module tb_vz_ntt;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned Rows = 8192;
-  localparam int unsigned Words = Rows * NumBanks;
+  localparam string UnitName = "ntt";
   localparam longint unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned CaseTimeout = 200_000;
-  localparam int unsigned AbortBound = 64;
-  localparam int unsigned AbortDelay = 4;
+  localparam int unsigned PoisonBank = 0;
   localparam real MinBflyRate = 0.9 * 64.0;
   localparam int unsigned MaxN = 1 << LogNMax;
   localparam int unsigned MaxCaseWords = 3 * MaxN;
 
+`include "vz_unit_bench.svh"
+
   // ===========================================================================
-  // Clock, reset and device under test
+  // Device under test
   // ===========================================================================
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #1.39 clk = ~clk;
-
-  step_cmd_t                  step_cmd;
-  logic                       step_valid;
-  logic                       step_ready;
-  unit_prog_t                 unit_prog;
-  prog_query_t                prog_query;
-  logic         [  LimbW-1:0] prog_count;
-  mod_rd_req_t                mod_req;
-  mod_rd_rsp_t                mod_rsp;
-  logic         [NumJobs-1:0] abort_mask;
-  logic         [NumJobs-1:0] busy;
-  err_event_t                 err_event;
-  seed_wr_t                   seed_wr;
-  seed_ded_t                  seed_ded;
-  logic         [        7:0] ecc_corr;
-  spad_rd_req_t               rd_req;
-  logic                       rd_gnt;
-  spad_rd_rsp_t               rd_rsp;
-  spad_wr_req_t               wr_req;
-  logic                       wr_gnt;
+  seed_wr_t          seed_wr;
+  seed_ded_t         seed_ded;
+  logic      [7:0]   ecc_corr;
 
   vz_ntt #(
     .Cfg(VzSimCfg)
@@ -79,13 +57,9 @@ module tb_vz_ntt;
   // Reference data
   // ===========================================================================
 
-  string        vec_dir;
-  logic  [31:0] mod_q_tab [            NumModuli];
-  logic  [32:0] mod_mu_tab[            NumModuli];
-  logic  [ 7:0] mod_k_tab [            NumModuli];
-  logic  [31:0] seed_tab  [NumModuli * SeedWords];
-  logic  [31:0] case_in   [         MaxCaseWords];
-  logic  [31:0] case_exp  [         MaxCaseWords];
+  logic [31:0] seed_tab[NumModuli * SeedWords];
+  logic [31:0] case_in [         MaxCaseWords];
+  logic [31:0] case_exp[         MaxCaseWords];
 
   task automatic load_case(input string name);
     for (int unsigned i = 0; i < MaxCaseWords; i++) begin
@@ -97,168 +71,37 @@ module tb_vz_ntt;
   endtask
 
   // ===========================================================================
-  // Scratchpad stand-in
+  // Request shapes, seed table and ECC counters
   // ===========================================================================
 
-  // Grants are refused at random. A read samples the array at the end of its
-  // grant cycle and a write lands one cycle after its grant, so only a read
-  // granted two or more cycles after a write sees the written word.
-  logic            [31:0] spad             [        Words];
-  int unsigned            rd_refuse_pct;
-  int unsigned            wr_refuse_pct;
-  logic                   rd_refuse_q;
-  logic                   wr_refuse_q;
-  spad_rd_rsp_t           rd_pipe_q        [SpadRdLatency];
-  spad_wr_req_t           wr_pend_q;
-  logic                   wr_pend_valid_q;
-  longint unsigned        cycle;
-  longint unsigned        rd_grants;
-  longint unsigned        wr_grants;
-  longint unsigned        last_write_cycle;
-  longint unsigned        last_read_cycle;
-  bit                     poison_next;
-  int unsigned            conflict_errors;
-
-  assign rd_gnt = rd_req.valid && !rd_refuse_q;
-  assign wr_gnt = wr_req.valid && !wr_refuse_q;
-  assign rd_rsp = rd_pipe_q[SpadRdLatency-1];
-
-  function automatic int unsigned phys_index(input int unsigned page, input int unsigned rel);
-    return int'(vz_spad_row(PageW'(page), RelAddrW'(rel))) * NumBanks +
-        int'(vz_skew_bank(RelAddrW'(rel)));
-  endfunction
+  int unsigned               conflict_errors;
+  int unsigned               seed_ded_count;
+  logic        [ModIdxW-1:0] seed_ded_index;
+  int unsigned               ecc_corr_count;
 
   always @(posedge clk) begin
-    cycle       <= cycle + 1;
-    rd_refuse_q <= ($urandom_range(99) < rd_refuse_pct);
-    wr_refuse_q <= ($urandom_range(99) < wr_refuse_pct);
-
-    // read sample, then last cycle's write, then this cycle's write
-    for (int s = SpadRdLatency - 1; s > 0; s--) begin
-      rd_pipe_q[s] <= rd_pipe_q[s-1];
-    end
-    rd_pipe_q[0].valid  <= rd_gnt;
-    rd_pipe_q[0].poison <= '0;
-    if (rd_gnt) begin
-      rd_grants       <= rd_grants + 1;
-      last_read_cycle <= cycle;
-      // a double error on the lowest bank of the next granted read
-      if (poison_next) begin
-        for (int b = NumBanks - 1; b >= 0; b--) begin
-          if (rd_req.en[b]) rd_pipe_q[0].poison <= NumBanks'(1) << b;
-        end
-        poison_next <= 1'b0;
-      end
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        rd_pipe_q[0].data[b] <= rd_req.en[b] ? spad[int'(rd_req.row[b])*NumBanks+b] : 'x;
-      end
-    end
-    if (wr_pend_valid_q) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (wr_pend_q.en[b]) begin
-          spad[int'(wr_pend_q.row[b])*NumBanks+b] <= wr_pend_q.data[b];
-        end
-      end
-    end
-    wr_pend_valid_q <= wr_gnt;
-    wr_pend_q       <= wr_req;
-
-    // the scratchpad shares the reset, so nothing granted before it returns
-    if (!rst_n) begin
-      for (int s = 0; s < SpadRdLatency; s++) begin
-        rd_pipe_q[s].valid <= 1'b0;
-      end
-      wr_pend_valid_q <= 1'b0;
-    end
-    if (wr_gnt) begin
-      wr_grants        <= wr_grants + 1;
-      last_write_cycle <= cycle;
-    end
-
-    // every request of the unit covers 64 distinct banks
-    if (rst_n && rd_req.valid && ($countones(rd_req.en) != 64)) begin
-      conflict_errors <= conflict_errors + 1;
-      $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
-    end
-    if (rst_n && wr_req.valid && ($countones(wr_req.en) != 64)) begin
-      conflict_errors <= conflict_errors + 1;
-      $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
-    end
-  end
-
-  // ===========================================================================
-  // Modulus table, progress counters and integrity stand-in
-  // ===========================================================================
-
-  logic            [NumModuli-1:0] mod_ded_inject;
-  int unsigned                     limbs_done        [NumJobs] [16];
-  int unsigned                     starts            [NumJobs] [16];
-  int unsigned                     err_count;
-  err_event_t                      last_err;
-  int unsigned                     seed_ded_count;
-  logic            [  ModIdxW-1:0] seed_ded_index;
-  int unsigned                     ecc_corr_count;
-  longint unsigned                 first_start_cycle;
-  longint unsigned                 last_limb_cycle;
-  int unsigned                     abort_timer       [NumJobs];
-
-  assign prog_count = LimbW'(limbs_done[prog_query.job][prog_query.step]);
-
-  always @(posedge clk) begin
-    mod_rsp.valid           <= mod_req.valid;
-    mod_rsp.ded             <= mod_req.valid && mod_ded_inject[mod_req.index];
-    mod_rsp.entry.q         <= mod_q_tab[mod_req.index];
-    mod_rsp.entry.mu        <= mod_mu_tab[mod_req.index];
-    mod_rsp.entry.k         <= mod_k_tab[mod_req.index][5:0];
-    mod_rsp.entry.max_log_n <= LogNW'(16);
-    mod_rsp.entry.valid     <= 1'b1;
-
     if (rst_n) begin
-      if (unit_prog.start.valid) begin
-        starts[unit_prog.start.job][unit_prog.start.step] <=
-          starts[unit_prog.start.job][unit_prog.start.step] + 1;
-        if (first_start_cycle == 0) first_start_cycle <= cycle;
-      end
-      if (unit_prog.limb.valid) begin
-        limbs_done[unit_prog.limb.job][unit_prog.limb.step] <=
-          limbs_done[unit_prog.limb.job][unit_prog.limb.step] + 1;
-        last_limb_cycle <= cycle;
-      end
       if (seed_ded.valid) begin
         seed_ded_count <= seed_ded_count + 1;
         seed_ded_index <= seed_ded.index;
       end
       ecc_corr_count <= ecc_corr_count + int'(ecc_corr);
-      if (err_event.valid) begin
-        err_count <= err_count + 1;
-        last_err <= err_event;
-        abort_timer[err_event.job] <= AbortDelay;
-      end
-    end
 
-    // the integrity unit aborts a reported job a few cycles later
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      if (abort_timer[j] == 1) abort_mask[j] <= 1'b1;
-      if (abort_timer[j] != 0) abort_timer[j] <= abort_timer[j] - 1;
+      // every request of the unit covers 64 distinct banks
+      if (rd_req.valid && ($countones(rd_req.en) != 64)) begin
+        conflict_errors <= conflict_errors + 1;
+        $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
+      end
+      if (wr_req.valid && ($countones(wr_req.en) != 64)) begin
+        conflict_errors <= conflict_errors + 1;
+        $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
+      end
     end
   end
 
   // ===========================================================================
   // Drivers
   // ===========================================================================
-
-  int unsigned passed;
-  int unsigned failed;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-      $display("[%0d] PASS %s", cycle, what);
-    end else begin
-      failed++;
-      $display("[%0d] FAIL %s", cycle, what);
-    end
-  endtask
 
   task automatic write_seed(input int unsigned m);
     for (int unsigned w = 0; w < SeedWords; w++) begin
@@ -299,19 +142,8 @@ module tb_vz_ntt;
     cmd.region_base         = PageW'(page);
     cmd.region_slots        = SlotW'(16);
     cmd.rec                 = rec_words_t'(rec);
-    @(negedge clk);
-    step_cmd   = cmd;
-    step_valid = 1'b1;
-    @(posedge clk);
-    while (!step_ready) @(posedge clk);
-    @(negedge clk);
-    step_valid = 1'b0;
+    issue_step(cmd);
   endtask
-
-  function automatic int unsigned slot_addr(input int unsigned slot, input int unsigned log_n,
-                                            input int unsigned word);
-    return (slot << log_n) + word;
-  endfunction
 
   // write limbs into slots from the case input (or expected) image
   task automatic put_limbs(input bit from_exp, input int unsigned page, input int unsigned slot,
@@ -345,47 +177,6 @@ module tb_vz_ntt;
     return bad;
   endfunction
 
-  task automatic wait_limbs(input int unsigned job, input int unsigned step,
-                            input int unsigned limbs, output bit ok);
-    int unsigned t;
-    t = 0;
-    while ((limbs_done[job][step] < limbs) && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = (limbs_done[job][step] == limbs);
-  endtask
-
-  task automatic wait_idle(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (busy[job] && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = !busy[job];
-  endtask
-
-  // wait for the stand-in abort of a job, its drain, then retire the attempt
-  task automatic settle_abort(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (!abort_mask[job] && (t < 1000)) begin
-      @(posedge clk);
-      t++;
-    end
-    wait_idle(job, ok);
-    repeat (4) @(posedge clk);
-    abort_mask[job] = 1'b0;
-  endtask
-
-  task automatic clear_job(input int unsigned job);
-    for (int unsigned s = 0; s < 16; s++) begin
-      limbs_done[job][s] = 0;
-      starts[job][s]     = 0;
-    end
-  endtask
-
   // ===========================================================================
   // Cases
   // ===========================================================================
@@ -414,7 +205,7 @@ module tb_vz_ntt;
     clear_job(2);
     put_limbs(0, 8, 0, 12, 1);
     corr_before = ecc_corr_count;
-    dut.u_seed.u_ram.gen_flops.mem[1*SeedWords+17] ^= 39'h1_0000;
+    dut.u_seed.u_ram.mem[1*SeedWords+17] ^= 39'h1_0000;
     send_step(2, 0, 0, 12, 8, 1, 1, 0, 1, 2, 3, 0, 0, 0);
     wait_limbs(2, 0, 1, ok);
     // the dispatcher holds a whole-sync step until its producer finished
@@ -522,7 +313,7 @@ module tb_vz_ntt;
     clear_job(9);
     errs_before = err_count;
     ded_before  = seed_ded_count;
-    dut.u_seed.u_ram.gen_flops.mem[10*SeedWords+20] ^= 39'h0_0000_0101;
+    dut.u_seed.u_ram.mem[10*SeedWords+20] ^= 39'h0_0000_0101;
     put_limbs(0, 0, 0, 12, 1);
     send_step(9, 0, 0, 12, 0, 10, 1, 0, 1, 2, 3, 0, 0, 0);
     settle_abort(9, ok);
@@ -725,49 +516,14 @@ module tb_vz_ntt;
   // ===========================================================================
 
   initial begin
-    if (!$value$plusargs("vec=%s", vec_dir)) begin
-      vec_dir = "build/ntt/vec";
-    end
-    $readmemh({vec_dir, "/mod_q.hex"}, mod_q_tab);
-    $readmemh({vec_dir, "/mod_mu.hex"}, mod_mu_tab);
-    $readmemh({vec_dir, "/mod_k.hex"}, mod_k_tab);
+    load_vectors(1'b1);
     $readmemh({vec_dir, "/seed.hex"}, seed_tab);
-    if (mod_q_tab[1] !== 32'hfff0_0001) begin
-      $fatal(1, "reference vectors missing in %s", vec_dir);
-    end
 
-    passed            = 0;
-    failed            = 0;
-    cycle             = 0;
-    rd_grants         = 0;
-    wr_grants         = 0;
-    conflict_errors   = 0;
-    err_count         = 0;
-    seed_ded_count    = 0;
-    ecc_corr_count    = 0;
-    first_start_cycle = 0;
-    last_write_cycle  = 0;
-    last_read_cycle   = 0;
-    poison_next       = 1'b0;
-    rd_refuse_pct     = 20;
-    wr_refuse_pct     = 20;
-    mod_ded_inject    = '0;
-    abort_mask        = '0;
-    step_valid        = 1'b0;
-    step_cmd          = '0;
-    seed_wr           = '0;
-    wr_pend_valid_q   = 1'b0;
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      abort_timer[j] = 0;
-    end
-    for (int s = 0; s < SpadRdLatency; s++) begin
-      rd_pipe_q[s].valid = 1'b0;
-    end
-
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    conflict_errors = 0;
+    seed_ded_count  = 0;
+    ecc_corr_count  = 0;
+    seed_wr         = '0;
+    start_bench();
 
     for (int unsigned m = 0; m <= 12; m++) begin
       write_seed(m);
@@ -790,22 +546,7 @@ module tb_vz_ntt;
     case_reset();
 
     check(err_count == 5, "only the injected faults raised errors");
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_vz_ntt failed");
-    end
-    $finish;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-
-  always @(posedge clk) begin
-    if (cycle > WatchdogCycles) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog expired at cycle %0d", cycle);
-    end
+    finish_bench();
   end
 
 endmodule

@@ -126,9 +126,9 @@ module tb_vz_spad;
     always @(negedge clk) begin
       #2;
       if (acc_op[b] == AccPeek) begin
-        acc_data[b] = u_spad.g_bank[b].u_ram.gen_flops.mem[acc_row[b]];
+        acc_data[b] = u_spad.g_bank[b].u_ram.mem[acc_row[b]];
       end else if (acc_op[b] == AccXor) begin
-        u_spad.g_bank[b].u_ram.gen_flops.mem[acc_row[b]] ^= acc_mask[b];
+        u_spad.g_bank[b].u_ram.mem[acc_row[b]] ^= acc_mask[b];
       end
       acc_op[b] = AccIdle;
     end

@@ -9,12 +9,10 @@ module tb_vz_vmu;
   // Settings
   // ===========================================================================
 
-  localparam int unsigned Rows = 8192;
-  localparam int unsigned Words = Rows * NumBanks;
+  localparam string UnitName = "vmu";
   localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned CaseTimeout = 100_000;
-  localparam int unsigned AbortBound = 64;
-  localparam int unsigned AbortDelay = 4;
+  localparam int unsigned PoisonBank = 77;
   localparam int unsigned MaxImage = 4 * 65536 + 256;
   localparam int unsigned MaxExpect = 2 * 65536;
   localparam int unsigned HdrWords = 7;
@@ -31,27 +29,12 @@ module tb_vz_vmu;
   localparam int unsigned CaseMacKey = 5;
   localparam int unsigned CaseChain = 6;
 
+`include "vz_unit_bench.svh"
+
   // ===========================================================================
-  // Clock, reset and device under test
+  // Device under test
   // ===========================================================================
 
-  logic clk;
-  logic rst_n;
-
-  initial clk = 1'b0;
-  always #1.39 clk = ~clk;
-
-  step_cmd_t                  step_cmd;
-  logic                       step_valid;
-  logic                       step_ready;
-  unit_prog_t                 unit_prog;
-  prog_query_t                prog_query;
-  logic         [  LimbW-1:0] prog_count;
-  mod_rd_req_t                mod_req;
-  mod_rd_rsp_t                mod_rsp;
-  logic         [NumJobs-1:0] abort_mask;
-  logic         [NumJobs-1:0] busy;
-  err_event_t                 err_event;
   key_req_t                   key_req;
   logic                       key_req_ready;
   key_stat_t                  key_stat;
@@ -59,11 +42,6 @@ module tb_vz_vmu;
   const_req_t                 const_req;
   logic                       const_req_ready;
   const_beat_t                const_beat;
-  spad_rd_req_t               rd_req;
-  logic                       rd_gnt;
-  spad_rd_rsp_t               rd_rsp;
-  spad_wr_req_t               wr_req;
-  logic                       wr_gnt;
 
   vz_vmu #(
     .Cfg(VzSimCfg)
@@ -158,13 +136,9 @@ module tb_vz_vmu;
     int unsigned region_slots;
   endclass
 
-  string        vec_dir;
-  logic  [31:0] mod_q_tab [NumModuli];
-  logic  [32:0] mod_mu_tab[NumModuli];
-  logic  [ 7:0] mod_k_tab [NumModuli];
-  logic  [31:0] hdr_buf   [ HdrWords];
-  logic  [31:0] img_buf   [ MaxImage];
-  logic  [31:0] exp_buf   [MaxExpect];
+  logic [31:0] hdr_buf[ HdrWords];
+  logic [31:0] img_buf[ MaxImage];
+  logic [31:0] exp_buf[MaxExpect];
 
   function automatic vcase load_case(input string name);
     vcase c;
@@ -188,149 +162,40 @@ module tb_vz_vmu;
   endfunction
 
   // ===========================================================================
-  // Scratchpad stand-in
+  // Request shapes, written words and progress times
   // ===========================================================================
 
-  // Grants are refused at random. A read samples the array at the end of its
-  // grant cycle and a write lands one cycle after its grant, so only a read
-  // granted two or more cycles after a write sees the written word.
-  logic            [31:0] spad             [        Words];
-  int unsigned            rd_refuse_pct;
-  int unsigned            wr_refuse_pct;
-  logic                   rd_refuse_q;
-  logic                   wr_refuse_q;
-  spad_rd_rsp_t           rd_pipe_q        [SpadRdLatency];
-  spad_wr_req_t           wr_pend_q;
-  logic                   wr_pend_valid_q;
-  longint unsigned        cycle;
-  longint unsigned        rd_grants;
-  longint unsigned        wr_words;
-  longint unsigned        first_read_cycle;
-  longint unsigned        last_read_cycle;
-  longint unsigned        last_write_cycle;
-  int unsigned            half_writes;
-  bit                     poison_next;
-  int unsigned            conflict_errors;
-
-  assign rd_gnt = rd_req.valid && !rd_refuse_q;
-  assign wr_gnt = wr_req.valid && !wr_refuse_q;
-  assign rd_rsp = rd_pipe_q[SpadRdLatency-1];
-
-  function automatic int unsigned phys_index(input int unsigned page, input int unsigned rel);
-    return int'(vz_spad_row(PageW'(page), RelAddrW'(rel))) * NumBanks +
-        int'(vz_skew_bank(RelAddrW'(rel)));
-  endfunction
+  int unsigned     conflict_errors;
+  longint unsigned wr_words;
+  int unsigned     half_writes;
+  longint unsigned start_cycle;
+  longint unsigned start_at       [NumJobs];
+  longint unsigned limb_cycle     [NumJobs] [16] [64];
 
   always @(posedge clk) begin
-    cycle       <= cycle + 1;
-    rd_refuse_q <= ($urandom_range(99) < rd_refuse_pct);
-    wr_refuse_q <= ($urandom_range(99) < wr_refuse_pct);
-
-    for (int s = SpadRdLatency - 1; s > 0; s--) begin
-      rd_pipe_q[s] <= rd_pipe_q[s-1];
-    end
-    rd_pipe_q[0].valid  <= rd_gnt;
-    rd_pipe_q[0].poison <= '0;
-    if (rd_gnt) begin
-      rd_grants       <= rd_grants + 1;
-      last_read_cycle <= cycle;
-      if (first_read_cycle == 0) first_read_cycle <= cycle;
-      // a double error on bank 77 of the next granted read
-      if (poison_next) begin
-        rd_pipe_q[0].poison[77] <= 1'b1;
-        poison_next             <= 1'b0;
-      end
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        rd_pipe_q[0].data[b] <= rd_req.en[b] ? spad[int'(rd_req.row[b])*NumBanks+b] : 'x;
-      end
-    end
-    if (wr_pend_valid_q) begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        if (wr_pend_q.en[b]) begin
-          spad[int'(wr_pend_q.row[b])*NumBanks+b] <= wr_pend_q.data[b];
-        end
-      end
-    end
-    wr_pend_valid_q <= wr_gnt;
-    wr_pend_q       <= wr_req;
-
-    // the scratchpad shares the reset, so nothing granted before it returns
-    if (!rst_n) begin
-      for (int s = 0; s < SpadRdLatency; s++) begin
-        rd_pipe_q[s].valid <= 1'b0;
-      end
-      wr_pend_valid_q <= 1'b0;
-    end
     if (wr_gnt) begin
-      wr_words         <= wr_words + $countones(wr_req.en);
-      last_write_cycle <= cycle;
+      wr_words <= wr_words + $countones(wr_req.en);
       if ($countones(wr_req.en) == NumBanks / 2) half_writes <= half_writes + 1;
     end
-
-    // a read covers a whole row, a write a row or one half of the banks
-    if (rst_n && rd_req.valid && ($countones(rd_req.en) != NumBanks)) begin
-      conflict_errors <= conflict_errors + 1;
-      $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
-    end
-    if (rst_n && wr_req.valid && !($countones(wr_req.en) inside {NumBanks, NumBanks / 2})) begin
-      conflict_errors <= conflict_errors + 1;
-      $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
-    end
-  end
-
-  // ===========================================================================
-  // Modulus table, progress counters and integrity stand-in
-  // ===========================================================================
-
-  logic            [NumModuli-1:0] mod_ded_inject;
-  int unsigned                     limbs_done      [NumJobs] [16];
-  int unsigned                     starts          [NumJobs] [16];
-  longint unsigned                 limb_cycle      [NumJobs] [16] [64];
-  int unsigned                     err_count;
-  err_event_t                      last_err;
-  longint unsigned                 start_cycle;
-  longint unsigned                 start_at        [NumJobs];
-  longint unsigned                 last_limb_cycle;
-  int unsigned                     abort_timer     [NumJobs];
-
-  assign prog_count = LimbW'(limbs_done[prog_query.job][prog_query.step]);
-
-  always @(posedge clk) begin
-    mod_rsp.valid           <= mod_req.valid;
-    mod_rsp.ded             <= mod_req.valid && mod_ded_inject[mod_req.index];
-    mod_rsp.entry.q         <= mod_q_tab[mod_req.index];
-    mod_rsp.entry.mu        <= mod_mu_tab[mod_req.index];
-    mod_rsp.entry.k         <= mod_k_tab[mod_req.index][5:0];
-    mod_rsp.entry.max_log_n <= LogNW'(16);
-    mod_rsp.entry.valid     <= 1'b1;
-
     if (rst_n) begin
       if (unit_prog.start.valid) begin
-        starts[unit_prog.start.job][unit_prog.start.step] <=
-          starts[unit_prog.start.job][unit_prog.start.step] + 1;
         start_cycle <= cycle;
         start_at[unit_prog.start.job] <= cycle;
       end
       if (unit_prog.limb.valid) begin
         limb_cycle[unit_prog.limb.job][unit_prog.limb.step][
           limbs_done[unit_prog.limb.job][unit_prog.limb.step]] <= cycle;
-        limbs_done[unit_prog.limb.job][unit_prog.limb.step] <=
-          limbs_done[unit_prog.limb.job][unit_prog.limb.step] + 1;
-        last_limb_cycle <= cycle;
       end
-      if (err_event.valid) begin
-        err_count <= err_count + 1;
-        last_err <= err_event;
-        abort_timer[err_event.job] <= AbortDelay;
-        $display("[%0d] error event job %0d cause %0d limb %0d detail %h", cycle, err_event.job,
-                 err_event.cause, err_event.limb, err_event.detail);
-      end
-    end
 
-    // the integrity unit aborts a reported job a few cycles later
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      if (abort_timer[j] == 1) abort_mask[j] <= 1'b1;
-      if (abort_timer[j] != 0) abort_timer[j] <= abort_timer[j] - 1;
+      // a read covers a whole row, a write a row or one half of the banks
+      if (rd_req.valid && ($countones(rd_req.en) != NumBanks)) begin
+        conflict_errors <= conflict_errors + 1;
+        $display("[%0d] read request with %0d banks", cycle, $countones(rd_req.en));
+      end
+      if (wr_req.valid && !($countones(wr_req.en) inside {NumBanks, NumBanks / 2})) begin
+        conflict_errors <= conflict_errors + 1;
+        $display("[%0d] write request with %0d banks", cycle, $countones(wr_req.en));
+      end
     end
   end
 
@@ -536,19 +401,6 @@ module tb_vz_vmu;
   // Drivers
   // ===========================================================================
 
-  int unsigned passed;
-  int unsigned failed;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-      $display("[%0d] PASS %s", cycle, what);
-    end else begin
-      failed++;
-      $display("[%0d] FAIL %s", cycle, what);
-    end
-  endtask
-
   // slots: A terms, B terms, OUT, OUT2, key ring
   function automatic vrun place(input vcase c, input int unsigned job, input int unsigned page,
                                 input int unsigned key_slots);
@@ -667,55 +519,7 @@ module tb_vz_vmu;
     cmd.rec                 = rec_words_t'(rec);
     if (r.op == CaseMacKey) key_runs[r.job] = r;
     if (r.op == CaseMulC) const_runs[r.job] = r;
-    @(negedge clk);
-    step_cmd   = cmd;
-    step_valid = 1'b1;
-    @(posedge clk);
-    while (!step_ready) @(posedge clk);
-    @(negedge clk);
-    step_valid = 1'b0;
-  endtask
-
-  task automatic wait_limbs(input int unsigned job, input int unsigned step,
-                            input int unsigned limbs, output bit ok);
-    int unsigned t;
-    t = 0;
-    while ((limbs_done[job][step] < limbs) && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = (limbs_done[job][step] == limbs);
-  endtask
-
-  task automatic wait_idle(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (busy[job] && (t < CaseTimeout)) begin
-      @(posedge clk);
-      t++;
-    end
-    ok = !busy[job];
-  endtask
-
-  // wait for the stand-in abort of a job, its drain, then retire the attempt
-  task automatic settle_abort(input int unsigned job, output bit ok);
-    int unsigned t;
-    t = 0;
-    while (!abort_mask[job] && (t < 2000)) begin
-      @(posedge clk);
-      t++;
-    end
-    wait_idle(job, ok);
-    ok &= abort_mask[job];
-    repeat (4) @(posedge clk);
-    abort_mask[job] = 1'b0;
-  endtask
-
-  task automatic clear_job(input int unsigned job);
-    for (int unsigned s = 0; s < 16; s++) begin
-      limbs_done[job][s] = 0;
-      starts[job][s]     = 0;
-    end
+    issue_step(cmd);
   endtask
 
   // one step, alone, checked against the reference
@@ -1072,52 +876,18 @@ module tb_vz_vmu;
   // ===========================================================================
 
   initial begin
-    if (!$value$plusargs("vec=%s", vec_dir)) begin
-      vec_dir = "build/vmu/vec";
-    end
-    $readmemh({vec_dir, "/mod_q.hex"}, mod_q_tab);
-    $readmemh({vec_dir, "/mod_mu.hex"}, mod_mu_tab);
-    $readmemh({vec_dir, "/mod_k.hex"}, mod_k_tab);
-    if (mod_q_tab[1] !== 32'hfff0_0001) begin
-      $fatal(1, "reference vectors missing in %s", vec_dir);
-    end
+    load_vectors(1'b1);
 
-    passed           = 0;
-    failed           = 0;
-    cycle            = 0;
-    rd_grants        = 0;
-    wr_words         = 0;
-    half_writes      = 0;
-    conflict_errors  = 0;
-    err_count        = 0;
-    start_cycle      = 0;
-    first_read_cycle = 0;
-    last_write_cycle = 0;
-    last_read_cycle  = 0;
-    poison_next      = 1'b0;
-    rd_refuse_pct    = 20;
-    wr_refuse_pct    = 20;
-    key_interval     = 4;
-    key_check_delay  = 30;
-    key_errors       = 0;
-    key_streams      = 0;
-    const_errors     = 0;
-    mod_ded_inject   = '0;
-    abort_mask       = '0;
-    step_valid       = 1'b0;
-    step_cmd         = '0;
-    wr_pend_valid_q  = 1'b0;
-    for (int unsigned j = 0; j < NumJobs; j++) begin
-      abort_timer[j] = 0;
-    end
-    for (int s = 0; s < SpadRdLatency; s++) begin
-      rd_pipe_q[s].valid = 1'b0;
-    end
-
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    wr_words        = 0;
+    half_writes     = 0;
+    conflict_errors = 0;
+    start_cycle     = 0;
+    key_interval    = 4;
+    key_check_delay = 30;
+    key_errors      = 0;
+    key_streams     = 0;
+    const_errors    = 0;
+    start_bench();
 
     case_forms();
     case_in_place();
@@ -1135,22 +905,7 @@ module tb_vz_vmu;
     check(err_count == 4, "only the injected faults raised errors");
     check((conflict_errors == 0) && (key_errors == 0) && (const_errors == 0),
           "requests, key releases and constant requests well formed");
-    $display("test-vmu: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_vz_vmu failed");
-    end
-    $finish;
-  end
-
-  // ===========================================================================
-  // Watchdog
-  // ===========================================================================
-
-  always @(posedge clk) begin
-    if (cycle > WatchdogCycles) begin
-      $display("test-vmu: %0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog expired at cycle %0d", cycle);
-    end
+    finish_bench();
   end
 
 endmodule
