@@ -5,9 +5,10 @@
 COV_BUILD  := $(BUILD)/cov
 COV_DATA   := $(COV_BUILD)/data
 COV_LOGS   := $(COV_BUILD)/logs
-COV_UNITS  := common modmul spad ntt cmd load store integrity
+COV_UNITS  := common modmul spad ntt cmd load store integrity vmu aut bcu
 COV_PAR    ?= 2
 COV_TB_BIN := $(COV_BUILD)/top/obj/Vtb_vz_top
+COV_TB_BIN_FULL := $(COV_BUILD)/top/obj_full/Vtb_vz_top
 COV_MIN    ?= 90
 COV_MAKE   := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 
@@ -22,7 +23,8 @@ VL_COV     := --coverage-line --coverage-user dv/cov/cov_points.sv
 # =============================================================================
 
 coverage:
-	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_BUILD)/annotate $(COV_TB_BIN) $(COV_BUILD)/merged.dat
+	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_BUILD)/annotate $(COV_TB_BIN) $(COV_TB_BIN_FULL) \
+	  $(COV_BUILD)/merged.dat
 	@mkdir -p $(COV_DATA)/failed $(COV_LOGS)
 	@date +%s > $(COV_LOGS)/start
 	@$(COV_MAKE) -j $(COV_PAR) cov-runs
@@ -34,7 +36,7 @@ coverage:
 	    > $(COV_LOGS)/annotate.log; \
 	fi; \
 	$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) --units "$(COV_UNITS)" \
-	  --cases $(TB_LIST) --min $(COV_MIN); rc=$$?; \
+	  --cases $(TB_LIST) --known $(TB_KNOWN) --min $(COV_MIN); rc=$$?; \
 	echo "coverage run time $$(( $$(date +%s) - $$(cat $(COV_LOGS)/start) ))s"; \
 	exit $$rc
 
@@ -62,11 +64,16 @@ $(addprefix cov-unit-,$(COV_UNITS)): cov-unit-%:
 # Top-level cases, one data file each, run in parallel as test-top does
 # =============================================================================
 
+# The build leaves the jobserver of cov-runs and compiles with JOBS
+# processes as test-top does, because two unit builds beside it would
+# otherwise hold it to one. The case verdict is that of test-top, known
+# failures included, and the report fails the run check unless it passed.
 cov-top:
-	@$(COV_MAKE) BUILD=$(COV_BUILD) VL_SIM="$(VL_SIM) $(VL_COV)" tb-build \
+	@MAKEFLAGS= $(COV_MAKE) BUILD=$(COV_BUILD) JOBS=$(JOBS) PYTHON=$(PYTHON) \
+	  VL_SIM="$(VL_SIM) $(VL_COV)" tb-build \
 	  > $(COV_LOGS)/top-build.log 2>&1 \
 	  || { echo "FAIL tb-build ($(COV_LOGS)/top-build.log)"; echo "tb-build" >> $(COV_LOGS)/failed.txt; }
-	@test -x $(COV_TB_BIN) || exit 0; \
+	@test -x $(COV_TB_BIN) && test -x $(COV_TB_BIN_FULL) || exit 0; \
 	grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
 	  | xargs -P $(TB_PAR) -L 1 $(SHELL) -c \
 	    'dat=$(COV_DATA)/top-$${1//:/_}.dat; \
@@ -74,5 +81,11 @@ cov-top:
 	       $(TB_DIR)/run_case.sh $(COV_TB_BIN) $(COV_BUILD)/top "$$1" "$$2" \
 	       || { mv -f $$dat $(COV_DATA)/failed/ 2>/dev/null; echo "$$1" >> $(COV_LOGS)/failed.txt; }' _ \
 	  > $(COV_LOGS)/top-results.txt; \
-	pass=$$(grep -c '^PASS' $(COV_LOGS)/top-results.txt); \
-	echo "test-top cases: $$pass passed, $$(grep -c '^FAIL' $(COV_LOGS)/top-results.txt) failed"
+	if $(TB_DIR)/report.sh $(COV_LOGS)/top-results.txt $(TB_LIST) $(TB_KNOWN) \
+	    > $(COV_LOGS)/top-report.txt; then \
+	  echo "test-top $$(tail -n 1 $(COV_LOGS)/top-report.txt)" > $(COV_LOGS)/top-verdict.txt; \
+	else \
+	  echo "test-top FAILED $$(tail -n 1 $(COV_LOGS)/top-report.txt)" > $(COV_LOGS)/top-verdict.txt; \
+	fi; \
+	grep -v '^PASS' $(COV_LOGS)/top-report.txt; \
+	cat $(COV_LOGS)/top-verdict.txt

@@ -43,6 +43,7 @@ module vz_cov_top (
   // verilog_format: off
   c_cause_residue:        cover property (seen[1]);
   c_cause_ntt_sum:        cover property (seen[2]);
+  c_cause_aut_sum:        cover property (seen[3]);
   c_cause_load_checksum:  cover property (seen[4]);
   c_cause_load_range:     cover property (seen[5]);
   c_cause_spad_ded:       cover property (seen[6]);
@@ -62,6 +63,7 @@ module vz_cov_top (
   c_cause_mod_ded:        cover property (seen[20]);
   c_cause_cpl_write:      cover property (seen[21]);
   c_cause_desc_read:      cover property (seen[22]);
+  c_cause_const_ded:      cover property (seen[23]);
   // verilog_format: on
 
 endmodule
@@ -328,6 +330,265 @@ module vz_cov_store_port (
 endmodule
 
 // =============================================================================
+// Vector, automorphism and conversion steps: opcodes and command backpressure
+// =============================================================================
+
+// step record word 0 [7:0] OPCODE
+module vz_cov_vmu_step (
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       valid_i,
+  input logic       ready_i,
+  input logic [7:0] opcode_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  logic take;
+
+  assign take = valid_i && ready_i;
+
+  // verilog_format: off
+  c_vmu_op_add:          cover property (take && opcode_i == 8'h20);
+  c_vmu_op_sub:          cover property (take && opcode_i == 8'h21);
+  c_vmu_op_mul:          cover property (take && opcode_i == 8'h22);
+  c_vmu_op_mulc:         cover property (take && opcode_i == 8'h23);
+  c_vmu_op_mac:          cover property (take && opcode_i == 8'h24);
+  c_vmu_op_mac_key:      cover property (take && opcode_i == 8'h25);
+  c_vmu_step_queue_full: cover property (valid_i && !ready_i);
+  // verilog_format: on
+
+endmodule
+
+module vz_cov_aut_step (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic valid_i,
+  input logic ready_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_aut_step_queue_full: cover property (valid_i && !ready_i);
+  // verilog_format: on
+
+endmodule
+
+module vz_cov_bcu_step (
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       valid_i,
+  input logic       ready_i,
+  input logic [7:0] opcode_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  logic take;
+
+  assign take = valid_i && ready_i;
+
+  // verilog_format: off
+  c_bcu_op_ext:          cover property (take && opcode_i == 8'h40);
+  c_bcu_op_rescale:      cover property (take && opcode_i == 8'h41);
+  c_bcu_op_lincomb:      cover property (take && opcode_i == 8'h42);
+  c_bcu_step_queue_full: cover property (valid_i && !ready_i);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
+// Key ring: reads held for an unlanded burst, slots refilled after release
+// =============================================================================
+
+module vz_cov_vmu_key (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic unlanded_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_vmu_key_unlanded: cover property (unlanded_i);
+  // verilog_format: on
+
+endmodule
+
+module vz_cov_load_key (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic refill_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_load_key_refill: cover property (refill_i);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
+// Constant block landed in the conversion unit
+// =============================================================================
+
+module vz_cov_bcu_const (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic landed_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_bcu_const_landed: cover property (landed_i);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
+// Error events of the automorphism and conversion units
+// =============================================================================
+
+module vz_cov_aut_err (
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       valid_i,
+  input logic [7:0] cause_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_aut_err_residue:  cover property (valid_i && cause_i == 8'd1);
+  c_aut_err_aut_sum:  cover property (valid_i && cause_i == 8'd3);
+  c_aut_err_spad_ded: cover property (valid_i && cause_i == 8'd6);
+  // verilog_format: on
+
+endmodule
+
+module vz_cov_bcu_err (
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       valid_i,
+  input logic [7:0] cause_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_bcu_err_residue:   cover property (valid_i && cause_i == 8'd1);
+  c_bcu_err_spad_ded:  cover property (valid_i && cause_i == 8'd6);
+  c_bcu_err_mod_ded:   cover property (valid_i && cause_i == 8'd20);
+  c_bcu_err_const_ded: cover property (valid_i && cause_i == 8'd23);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
+// Scratchpad arbitration: full-side yields and the longest transfer wait
+// =============================================================================
+
+// A beat's wait runs from the cycle it is first presented to its grant, and
+// blocked cycles do not count. The longest wait that the arbitration allows
+// beside a full-side form is SpadYieldAfter (7) cycles.
+module vz_cov_spad_arb (
+  input logic clk_i,
+  input logic rst_ni
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  localparam int unsigned Groups = 8;
+  localparam int unsigned LongestWait = 7;
+
+  logic              rd_yield;
+  logic              wr_yield;
+  logic [Groups-1:0] rd_group;
+  logic [Groups-1:0] wr_group;
+  logic [Groups-1:0] rd_gnt;
+  logic [Groups-1:0] wr_gnt;
+  logic [       7:0] rd_wait_q [Groups];
+  logic [       7:0] wr_wait_q [Groups];
+  logic              rd_longest;
+  logic              wr_longest;
+
+  assign rd_yield = |(u_rd_side.yield & u_rd_side.valid_i) && !u_rd_side.block_i;
+  assign wr_yield = |(u_wr_side.yield & u_wr_side.valid_i) && !u_wr_side.block_i;
+  assign rd_group = u_rd_side.xfer_group;
+  assign wr_group = u_wr_side.xfer_group;
+  assign rd_gnt   = u_rd_side.xfer_gnt_o;
+  assign wr_gnt   = u_wr_side.xfer_gnt_o;
+
+  // wait per group, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wait_q <= '{default: '0};
+      wr_wait_q <= '{default: '0};
+    end else begin
+      for (int g = 0; g < Groups; g++) begin
+        if (!rd_group[g] || rd_gnt[g]) begin
+          rd_wait_q[g] <= '0;
+        end else if (!u_rd_side.block_i && rd_wait_q[g] != '1) begin
+          rd_wait_q[g] <= rd_wait_q[g] + 1'b1;
+        end
+        if (!wr_group[g] || wr_gnt[g]) begin
+          wr_wait_q[g] <= '0;
+        end else if (!u_wr_side.block_i && wr_wait_q[g] != '1) begin
+          wr_wait_q[g] <= wr_wait_q[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rd_longest = 1'b0;
+    wr_longest = 1'b0;
+    for (int g = 0; g < Groups; g++) begin
+      if (rd_gnt[g] && rd_wait_q[g] >= 8'(LongestWait)) rd_longest = 1'b1;
+      if (wr_gnt[g] && wr_wait_q[g] >= 8'(LongestWait)) wr_longest = 1'b1;
+    end
+  end
+
+  // verilog_format: off
+  c_spad_rd_yield:        cover property (rd_yield);
+  c_spad_wr_yield:        cover property (wr_yield);
+  c_spad_rd_longest_wait: cover property (rd_longest);
+  c_spad_wr_longest_wait: cover property (wr_longest);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
 // Top-level testbench: reset in mid-traffic and the first access after it
 // =============================================================================
 
@@ -428,4 +689,65 @@ bind tb_vz_top vz_cov_tb_top u_cov_tb_top (
   .rst_ni    (rst_n),
   .in_reset_i(in_reset),
   .psel_i    (apb_req.psel)
+);
+
+bind vz_vmu vz_cov_vmu_step u_cov_vmu_step (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .valid_i (step_valid_i),
+  .ready_i (step_ready_o),
+  .opcode_i(step_cmd_i.rec[0][7:0])
+);
+
+bind vz_aut vz_cov_aut_step u_cov_aut_step (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .valid_i(step_valid_i),
+  .ready_i(step_ready_o)
+);
+
+bind vz_bcu vz_cov_bcu_step u_cov_bcu_step (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .valid_i (step_valid_i),
+  .ready_i (step_ready_o),
+  .opcode_i(step_cmd_i.rec[0][7:0])
+);
+
+bind vz_vmu_issue vz_cov_vmu_key u_cov_vmu_key (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .unlanded_i(primed_q && pend_q[ptr_q] && !ctx_dead_i[ptr_q] && key_read && key_open_i &&
+              (key_landed_i <= key_burst_q))
+);
+
+bind vz_load_key vz_cov_load_key u_cov_load_key (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .refill_i(issue_data && (issued_q >= KeyPtrW'(ring_q)))
+);
+
+bind vz_bcu_ctrl vz_cov_bcu_const u_cov_bcu_const (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .landed_i(const_beat_i.done && owner_match && !landed_q)
+);
+
+bind vz_aut vz_cov_aut_err u_cov_aut_err (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .valid_i(err_event_o.valid),
+  .cause_i(err_event_o.cause)
+);
+
+bind vz_bcu vz_cov_bcu_err u_cov_bcu_err (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .valid_i(err_event_o.valid),
+  .cause_i(err_event_o.cause)
+);
+
+bind vz_spad vz_cov_spad_arb u_cov_spad_arb (
+  .clk_i (clk_i),
+  .rst_ni(rst_ni)
 );

@@ -20,6 +20,7 @@ from collections import defaultdict
 
 EXCLUSIONS = "dv/cov/exclusions.txt"
 COVERPOINTS = "dv/cov/coverpoints.txt"
+KNOWN_MISSES = "dv/cov/known_misses.txt"
 REGION_SYNTH = "ifndef-SYNTHESIS"
 
 
@@ -28,11 +29,19 @@ REGION_SYNTH = "ifndef-SYNTHESIS"
 # =============================================================================
 
 def read_dat(path):
-    """Yield (fields, count) for every point of a Verilator coverage file."""
+    """Yield (fields, count) for every point of a Verilator coverage file.
+
+    A line that is neither a comment nor a point, or a file without points,
+    raises, so that a truncated or foreign file never counts as data.
+    """
+    points = 0
     with open(path, encoding="latin-1") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
                 continue
+            if not line.startswith("C '") or not re.search(r"' \d+$", line.rstrip("\n")):
+                raise ValueError("%s:%d is not a coverage point" % (path, number))
+            points += 1
             body, count = line.rstrip("\n").rsplit(" ", 1)
             fields = {}
             for item in body[3:-1].split("\x01"):
@@ -40,6 +49,8 @@ def read_dat(path):
                     key, value = item.split("\x02", 1)
                     fields[key] = value
             yield fields, int(count)
+    if not points:
+        raise ValueError("%s holds no coverage points" % path)
 
 
 def span(fields):
@@ -219,6 +230,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--units", required=True)
     parser.add_argument("--cases", required=True)
+    parser.add_argument("--known", default=None)
     parser.add_argument("--min", type=float, default=90.0)
     args = parser.parse_args()
     checks = []
@@ -236,13 +248,35 @@ def main():
               for p in glob.glob(os.path.join(data, "failed", "*.dat"))}
     runs = {run_id: load_run(path) for run_id, path in passed.items()}
     failed_runs = {run_id: load_run(path)[1] for run_id, path in failed.items()}
+    # a top-level case listed as a known failure may fail, as in test-top
+    known = set()
+    if args.known:
+        with open(args.known, encoding="utf-8") as handle:
+            for text in handle:
+                parts = text.split()
+                if parts and not parts[0].startswith("#"):
+                    known.add("top-" + parts[0].replace(":", "_"))
     missing = [r for r in expected if r not in passed]
-    print("runs: %d of %d passed with data" % (len(expected) - len(missing), len(expected)))
+    bad = [r for r in missing if r not in known]
+    print("runs: %d of %d passed with data, %d known failures" %
+          (len(expected) - len(missing), len(expected), len(missing) - len(bad)))
     for run_id in missing:
         state = "failed" if run_id in failed else "failed, no data"
+        if run_id not in bad:
+            state += ", known failure"
         print("  %-34s %s" % (run_name(run_id), state))
-    checks.append(("runs", not missing, "%d of %d runs passed" %
-                   (len(expected) - len(missing), len(expected))))
+    checks.append(("runs", not bad, "%d of %d runs passed, %d known failures" %
+                   (len(expected) - len(missing), len(expected), len(missing) - len(bad))))
+
+    # the verdict of test-top's report on the same results
+    if any(r.startswith("top-") for r in expected):
+        verdict_path = os.path.join(args.build, "logs", "top-verdict.txt")
+        verdict = ""
+        if os.path.exists(verdict_path):
+            with open(verdict_path, encoding="utf-8") as handle:
+                verdict = handle.read().strip()
+        verdict_ok = bool(re.fullmatch(r"test-top \d+ passed, 0 failed", verdict))
+        checks.append(("test-top cases", verdict_ok, verdict or "no verdict"))
 
     # merged code points
     merged = os.path.join(args.build, "merged.dat")
@@ -274,10 +308,13 @@ def main():
     branch_pct = pct(total[2], total[3])
     print("%-10s %6d/%-6d %6.1f%%   %6d/%-6d %6.1f%%" % (
         "total", total[0], total[1], line_pct, total[2], total[3], branch_pct))
-    checks.append(("lines", bool(code) and line_pct >= args.min,
-                   "%.1f%% of rtl/ lines, target %.0f%%" % (line_pct, args.min)))
-    checks.append(("branches", bool(code) and branch_pct >= args.min,
-                   "%.1f%% of rtl/ branches, target %.0f%%" % (branch_pct, args.min)))
+    if code:
+        line_note = "%.1f%% of rtl/ lines, target %.0f%%" % (line_pct, args.min)
+        branch_note = "%.1f%% of rtl/ branches, target %.0f%%" % (branch_pct, args.min)
+    else:
+        line_note = branch_note = "no merged coverage data"
+    checks.append(("lines", bool(code) and line_pct >= args.min, line_note))
+    checks.append(("branches", bool(code) and branch_pct >= args.min, branch_note))
 
     # exclusions, each with a reason and still matching code
     stale = [e["target"] for e in entries if not e["lines_out"] and not e["branches_out"]]
@@ -328,6 +365,18 @@ def main():
                 continue
             parts = text.split()
             listed.append((parts[0], parts[-1]))
+    # a listed known miss is reported but does not fail the run
+    known_misses = {}
+    with open(KNOWN_MISSES, encoding="utf-8") as handle:
+        for text in handle:
+            text = text.strip()
+            if text and not text.startswith("#"):
+                parts = text.split(None, 1)
+                known_misses[parts[0]] = parts[1] if len(parts) > 1 else ""
+    for name in sorted(set(known_misses) - {n for n, _ in listed}):
+        print("  error: %s is in %s but not in %s" % (name, KNOWN_MISSES, COVERPOINTS))
+    checks.append(("known miss list", set(known_misses) <= {n for n, _ in listed},
+                   "%d listed" % len(known_misses)))
     hit_count = 0
     for name, test in listed:
         hit_ids = sorted(r for r, (_, user) in runs.items() if user.get(name, 0) > 0)
@@ -345,13 +394,21 @@ def main():
                                   if failing else "")
         ok = bool(named) and name in compiled
         hit_count += ok
-        print("  %-4s %-32s %-26s %s" % ("ok" if ok else "MISS", name, test, note))
-        checks.append(("cover " + name, ok, note))
+        state = "ok" if ok else "MISS"
+        if name in known_misses:
+            if ok:
+                note += "; listed as a known miss, take it off the list"
+            else:
+                state = "KNOWN"
+                note += "; known miss: " + known_misses[name]
+        print("  %-5s %-32s %-26s %s" % (state, name, test, note))
+        checks.append(("cover " + name, ok or (name in known_misses and name in compiled), note))
     unlisted = sorted(compiled - {n for n, _ in listed})
     for name in unlisted:
         print("  error: %s is in cov_points.sv but not in %s" % (name, COVERPOINTS))
     checks.append(("cover point list", not unlisted, "%d unlisted" % len(unlisted)))
-    print("cover points: %d of %d hit" % (hit_count, len(listed)))
+    print("cover points: %d of %d hit, %d listed as known misses" %
+          (hit_count, len(listed), len(known_misses)))
 
     # closing
     print()
