@@ -147,6 +147,32 @@ def write_library(path, corner, modules, timing_of):
     Path(path).write_text("\n".join(lines) + "\n")
 
 
+def write_lef(path, modules):
+    """Abstract views with pins on M4 down both sides, for the netlist database."""
+    pitch = 0.096
+    lines = ["VERSION 5.7 ;", 'BUSBITCHARS "[]" ;', 'DIVIDERCHAR "/" ;']
+    for name, ports in sorted(modules.items()):
+        pins = []
+        for direction, port, width in ports:
+            for bit in range(width) if width else [None]:
+                pins.append((direction, port if bit is None else f"{port}[{bit}]"))
+        per_side = (len(pins) + 1) // 2
+        height = max(10.0, round(per_side * pitch + 1.0, 3))
+        width = 10.0
+        lines += [f"MACRO {name}", "  CLASS BLOCK ;", f"  FOREIGN {name} 0 0 ;",
+                  f"  SIZE {width:.3f} BY {height:.3f} ;"]
+        for index, (direction, pin) in enumerate(pins):
+            x = 0.0 if index < per_side else width - 0.024
+            y = 0.5 + (index % per_side) * pitch
+            lines += [f"  PIN {pin}", f"    DIRECTION {direction.upper()} ;",
+                      "    USE SIGNAL ;", "    PORT", "      LAYER M4 ;",
+                      f"        RECT {x:.3f} {y:.3f} {x + 0.024:.3f} {y + 0.024:.3f} ;",
+                      "    END", f"  END {pin}"]
+        lines += [f"END {name}", ""]
+    lines.append("END LIBRARY")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
 # ==============================================================================
 # Main
 # ==============================================================================
@@ -184,6 +210,7 @@ def main():
             return budget, budget
 
         write_library(Path(args.out) / f"blackboxes_{corner}.lib", corner, modules, timing_of)
+    write_lef(Path(args.out) / "blackboxes.lef", modules)
 
 
 if __name__ == "__main__":

@@ -2,10 +2,12 @@
 # sta.tcl : slow and fast corner timing of one synthesized netlist
 # =============================================================================
 
-# Runs in OpenSTA on the Yosys netlist, before placement. Nets have no wire
-# load and the clock is ideal, so only setup is reported. Resets are not yet
-# buffered, so recovery and removal checks are left out and data pins only
-# are timed.
+# Runs in OpenROAD on the Yosys netlist, before placement. Yosys buffers
+# only the logic it maps, so nets into macros and black boxes are first
+# repaired for the library's slew and capacitance limits, by buffering and
+# sizing alone. Nets have no wire load and the clock is ideal, so only setup
+# is reported. Resets are not yet buffered, so recovery and removal checks
+# are left out and data pins only are timed.
 
 set top     $::env(DESIGN_NAME)
 set results $::env(RESULTS_DIR)
@@ -16,6 +18,13 @@ set sta_recovery_removal_checks_enabled 0
 # -----------------------------------------------------------------------------
 # Libraries and design
 # -----------------------------------------------------------------------------
+
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+read_lef $::env(VZ_MODEL_DIR)/blackboxes.lef
 
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
@@ -32,6 +41,10 @@ read_verilog $results/1_2_yosys.v
 link_design $top
 read_sdc $::env(SDC_FILE)
 set_cmd_units -time ps
+
+set_dont_use $::env(DONT_USE_CELLS)
+set_max_fanout 16 [current_design]
+repair_design
 
 # -----------------------------------------------------------------------------
 # Figures
@@ -72,14 +85,18 @@ set ends [find_timing_paths -path_delay max -corner WC -group_path_count 100000 
 set groups [dict create]
 foreach end $ends {
   set name [get_full_name [get_property $end endpoint]]
-  regsub {(\[[0-9]+\])*(\$_[A-Z0-9_]+)?/[A-Z]+$} $name "" name
-  regsub -all {\[[0-9]+\]$} $name "" name
+  regsub {(\$_[A-Z0-9_]+)?/[A-Za-z_]+(\[[0-9]+\])?$} $name "" name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
   set slack [get_property $end slack]
   if { ![dict exists $groups $name] } {
-    dict set groups $name [list 0 $slack]
+    dict set groups $name [list 0 $slack [get_property $end endpoint]]
   }
-  lassign [dict get $groups $name] count worst
-  dict set groups $name [list [expr {$count + 1}] [expr {min($worst, $slack)}]]
+  lassign [dict get $groups $name] count worst pin
+  if { $slack < $worst } {
+    set worst $slack
+    set pin [get_property $end endpoint]
+  }
+  dict set groups $name [list [expr {$count + 1}] $worst $pin]
 }
 set failing [open $::env(REPORTS_DIR)/sta_failing.txt w]
 dict for {name figures} $groups {
@@ -87,6 +104,12 @@ dict for {name figures} $groups {
   puts $failing [format "%8.0f %6d %s" $worst $count $name]
 }
 close $failing
+set worst_paths [open $::env(REPORTS_DIR)/sta_failing.rpt w]
+close $worst_paths
+dict for {name figures} $groups {
+  report_checks -path_delay max -corner WC -to [lindex $figures 2] -fields {fanout cap slew} \
+    -digits 0 >> $::env(REPORTS_DIR)/sta_failing.rpt
+}
 
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 10 -endpoint_path_count 1 \

@@ -124,7 +124,7 @@ def main():
     count = instances(rows, figures)
 
     header = ["Unit", "Instances", "Cells", "Flip-flops", "Macros", "Macro bits",
-              "Area (um2)", "WC setup (ps)", "BC setup (ps)", "Worst path (WC)"]
+              "Area (um²)", "WC setup (ps)", "BC setup (ps)", "Worst path (WC)"]
     lines = [".. list-table:: Per-unit synthesis and timing (``make synth``)",
              "   :header-rows: 1", ""]
     lines.append("   * - " + "\n     - ".join(header))
