@@ -73,11 +73,9 @@ module fv_spad_arb
 
   logic [SpadGroups-1:0]                 presented;
   logic [SpadGroups-1:0]                 whole;
-  logic [NumClients-1:0]                 full;
   logic [NumClients-1:0]                 overlapped;
   logic [  NumBanks-1:0]                 granted_banks;
   logic                                  shared_bank;
-  logic                                  full_granted;
 
   always_comb begin
     for (int g = 0; g < SpadGroups; g++) begin
@@ -86,10 +84,8 @@ module fv_spad_arb
                      (xfer_en_i[g*BeatWords+:BeatWords] == '1);
     end
     shared_bank   = 1'b0;
-    full_granted  = 1'b0;
     granted_banks = '0;
     for (int i = 0; i < NumClients; i++) begin
-      full[i]       = (en_i[i] == '1);
       overlapped[i] = 1'b0;
       for (int j = 0; j < NumClients; j++) begin
         if (i != j && gnt[j] && |(en_i[i] & en_i[j])) begin
@@ -101,7 +97,6 @@ module fv_spad_arb
       end
       if (gnt[i]) begin
         granted_banks |= en_i[i];
-        full_granted |= full[i];
       end
     end
     for (int g = 0; g < SpadGroups; g++) begin
@@ -115,10 +110,11 @@ module fv_spad_arb
   // Wait counters
   // ===========================================================================
 
-  // A transfer beat counts the cycles in a row it lost while a full-side
-  // request was granted. After seven, full-side requests are held back while
-  // it waits, and those cycles do not count against a compute request. Both
-  // counts saturate one above their bound so a miss stays seen.
+  // A transfer beat counts the unblocked cycles in a row it lost, whichever
+  // compute requests held its group. After seven, every request that uses its
+  // group is held back while it waits, and those cycles do not count against
+  // a compute request. Both counts saturate one above their bound so a miss
+  // stays seen.
   logic [NumClients-1:0]            waiting_q;
   logic [NumClients-1:0][WaitW-1:0] wait_q;
   logic [SpadGroups-1:0]            held_q;
@@ -131,7 +127,10 @@ module fv_spad_arb
       aged[g] = presented[g] && (lost_q[g] >= LostW'(SpadYieldAfter));
     end
     for (int c = 0; c < NumClients; c++) begin
-      held_back[c] = full[c] && (aged != '0);
+      held_back[c] = 1'b0;
+      for (int g = 0; g < SpadGroups; g++) begin
+        held_back[c] |= aged[g] && (en_i[c][g*BeatWords+:BeatWords] != '0);
+      end
     end
   end
 
@@ -154,7 +153,7 @@ module fv_spad_arb
         held_q[g] <= presented[g] && !xfer_gnt[g];
         if (!presented[g] || xfer_gnt[g]) begin
           lost_q[g] <= '0;
-        end else if (full_granted && (lost_q[g] != LostW'(SpadYieldAfter + 1))) begin
+        end else if (!block_i && (lost_q[g] != LostW'(SpadYieldAfter + 1))) begin
           lost_q[g] <= lost_q[g] + 1'b1;
         end
       end
@@ -271,8 +270,8 @@ module fv_spad_arb
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     f_wait_bound: assert property (@(posedge clk_i) !rst_ni || (wait_q[c] < WaitW'(Bound)));
-    f_partial_first: assert property (@(posedge clk_i)
-      !rst_ni || !valid_i[c] || full[c] || block_i || gnt[c] || overlapped[c]);
+    f_lost_or_yield: assert property (@(posedge clk_i)
+      !rst_ni || !valid_i[c] || block_i || gnt[c] || overlapped[c] || held_back[c]);
     c_wait_long: cover property (@(posedge clk_i)
       rst_ni && gnt[c] && (wait_q[c] == WaitW'(NumClients - 1)));
   end
@@ -305,8 +304,8 @@ module fv_spad_arb
     a_wait_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_q[c] < WaitW'(Bound));
 
-    a_partial_first: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i[c] && !full[c] && !block_i && !gnt[c] |-> overlapped[c]);
+    a_lost_or_yield: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i[c] && !block_i && !gnt[c] |-> overlapped[c] || held_back[c]);
   end
 
   for (genvar g = 0; g < SpadGroups; g++) begin : g_group

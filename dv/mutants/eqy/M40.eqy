@@ -1,0 +1,48 @@
+# =============================================================================
+# M40.eqy : constant context, pass flag reset high
+# =============================================================================
+
+# The context clears its pass flag with the take that leaves ConstIdle and
+# reads it only in ConstRun, so the flag's reset value never reaches a port.
+# The pass flag and the block state are left unmatched, so the three
+# partitions that read the state (drop_o, idle_o and the active term) hold
+# both copies of each as internal state. Those three are proved with PDR,
+# which is unbounded, and every other partition with sat. The gold flops start
+# unknown, and an unknown gold value constrains nothing, so the proof covers
+# every trace from the first reset on, and the reset input stays free after
+# it. The gate is build/eqy/M40/gate.sv, made by eqy.mk from the table row.
+
+[gold]
+read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/load/vz_load_pkg.sv rtl/common/vz_csum_reduce.sv rtl/load/vz_load_sum.sv rtl/load/vz_load_const.sv --top vz_load_const
+setundef -anyseq
+prep -flatten -top vz_load_const
+opt_clean -purge
+
+[gate]
+read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/load/vz_load_pkg.sv rtl/common/vz_csum_reduce.sv rtl/load/vz_load_sum.sv build/eqy/M40/gate.sv --top vz_load_const
+setundef -anyseq
+prep -flatten -top vz_load_const
+opt_clean -purge
+
+[match *]
+gold-nomatch passed_q
+gate-nomatch passed_q
+gold-nomatch state_q
+gate-nomatch state_q
+
+[collect *]
+join *
+
+[strategy sat]
+noapply vz_load_const.drop_o
+noapply vz_load_const.idle_o
+noapply vz_load_const.active
+use sat
+depth 5
+
+[strategy pdr]
+apply vz_load_const.drop_o
+apply vz_load_const.idle_o
+apply vz_load_const.active
+use sby
+engine abc pdr
