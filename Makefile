@@ -61,7 +61,9 @@ clean:
 # Continuous integration: every check, a few at a time, one closing line
 # =============================================================================
 
-CI_CHECKS  := mutants test-top formal $(UNIT_TESTS) mutants-eqy lint elab
+# coverage runs the unit suites and the test-top cases on its own build with
+# the same verdicts, so they are not run a second time
+CI_CHECKS  := coverage mutants formal mutants-eqy lint elab
 CI_PAR     ?= 3
 # each check builds with a share of the cores, to keep the memory of parallel
 # C++ builds within the machine

@@ -50,11 +50,12 @@ list of the README.
      - Full-row VMU writes in the key inner product blocked load beats and
        capped read-port use at 4d/(4d+2).
      - R skid FIFO of at least 8 beats per port, load write client draining
-       two beats per port per cycle.
-     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), failing: the read
-       ports are busy 64.3%, 67.2% and 67.0% of the key inner product with
-       one, two and three digits at 200-cycle latency, target 85% (known
-       issue)
+       two beats per port per cycle. At most 64 key bursts at the ports and
+       128 beyond the landed count, so bursts that memory returns out of
+       order do not hold back the key ring.
+     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3: the read ports are
+       busy 87.4%, 100.0% and 99.5% of the key inner product with one, two
+       and three digits at 200-cycle latency, target 85%)
    * - DR-4
      - high
      - Four key-switch jobs whose key streams were separate steps held all
@@ -221,7 +222,8 @@ through it, and each finding below was fixed in the architecture.
        about 78% of beats, and an aging bound of three cycles would have
        preempted the NTT.
      - The load write client writes any buffered beat whose banks are free,
-       and requests that do not fill a side never yield.
+       and a request yields only to a beat that has lost seven cycles, longer
+       than the NTT holds a group.
      - ``make perf-ntt24`` (perf:ntt24_load_store: NTT rate, load rate,
        store rate and longest beat wait printed), ``make test-load`` (read
        ports busy beside the NTT's write pattern)
@@ -232,20 +234,23 @@ through it, and each finding below was fixed in the architecture.
        oldest beats accepts about 75% of R beats.
      - The same choice among all buffered beats, and VMU result rows
        written in halves of 64 banks.
-     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3), failing: the read
-       ports are busy 64.3%, 67.2% and 67.0% of the key inner product with
-       one, two and three digits, target 85% (known issue)
+     - ``make perf-keyswitch`` (vmu:perf_d1, the read ports busy 87.4% of
+       the key inner product with one digit, target 85%)
    * - DR-16
      - high
      - A long two-operand VMU step holds every read bank, so another
        queue's STORE makes no progress and its watchdog expires.
      - Full-side requests yield one cycle in eight to waiting transfer
-       beats, and the specification states the smallest watchdog budget for
-       one limb at that share.
-     - ``make test-top`` (vmu:store_beside_mul and aut:store_beside, another
-       queue's LOAD and STORE beside chained VMU_MUL steps and beside
-       automorphism steps, at the specification's smallest budget; the
-       automorphism case fails, known issue),
+       beats, and the specification states the smallest watchdog budget at
+       that share. The budget covers every word an engine holds in flight
+       ahead of a limb's last beat: the store engine's open bursts and, beside
+       forms that fill the write side, every burst of the LOAD step up to the
+       load engine's trackers, because the memory may return them in any
+       order.
+     - ``make test-top`` (aut:store_beside, another queue's four-limb LOAD
+       and STORE beside automorphism steps at the specification's smallest
+       budget of 1,484 cycles at 2^12, and vmu:store_beside_mul, the same
+       beside chained VMU_MUL steps at 712 cycles, below the stated 840),
        ``make test-spad`` (full-side phases), ``make formal`` (spad_arb
        share property)
    * - DR-17

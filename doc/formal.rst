@@ -134,15 +134,16 @@ together.
      - pass
      - (A1)
    * - A4
-     - Arbiter: a compute request that does not fill the side is refused
-       only while blocked or for another compute grant on one of its banks.
+     - Arbiter: a compute request is refused only while blocked, for another
+       compute grant on one of its banks, or while it yields to a transfer
+       beat of one of its groups that has lost seven cycles.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A5
-     - Arbiter: a transfer beat loses at most seven cycles in a row to
-       full-side requests.
+     - Arbiter: a transfer beat loses at most seven unblocked cycles in a
+       row, whichever compute requests are presented.
      - abc pdr
      - unbounded
      - pass
@@ -290,7 +291,7 @@ the interface specification or of the unit's port contract.
      - An ungranted compute request stays valid. Its banks may change. A
        transfer beat covers whole groups and stays presented until granted.
        The block input is free, and blocked cycles are not counted by A3.
-       Cycles in which a full-side request yields are not counted by A3.
+       Cycles in which a request yields are not counted by A3.
    * - ``vz_agu``
      - No load and advance in one cycle, a legal mode, modulo operands below
        the modulo length, RC_BITS at most IndexW.

@@ -960,7 +960,8 @@ read, writes granted and still in the write pipeline included. A read and a
 write of one address in the same RAM cycle return the old word, so a client
 word written in that cycle is never replaced by the corrected old one. A double error found by scrub
 pushes a fault record without a job (cause SCRUB_DED) with DETAIL bits
-21:7 holding the row and bits 6:0 the bank. Such a word is not rewritten, so
+21:7 holding the row and bits 6:0 the bank, UNIT 4 (scratchpad) and QUEUE,
+STEP and LIMB zero. Such a word is not rewritten, so
 it is reported again on every scrub pass until software or a job writes it.
 SCRUB_INTERVAL counts cycles since the last scrub read, forced or idle, and
 a forced slot takes every bank of the read side for one cycle.
@@ -1125,7 +1126,14 @@ burst until every key limb of the step passed its checks. The key context
 serves one step at a time and is free again once every burst is released and
 every key limb has passed its checks, or once the job is aborted and the
 stream's reads have completed, so a key stream never holds a context that a
-LOAD needs. At most 64 bursts of a stream are issued beyond the landed count.
+LOAD needs.
+
+At most 64 data bursts of a key stream are outstanding at the ports, which
+covers about 240 cycles of read latency at four beats per cycle, and at most
+128 bursts of a stream are issued beyond the landed count. Memory returns
+due bursts in any order, so bursts queued beyond the latency only delay the
+oldest one, and the landed count moves only once every earlier burst has
+landed. The second bound leaves room for the bursts that return early.
 
 Constant blocks
 ---------------
@@ -1493,8 +1501,8 @@ resource.
    * - scratchpad clients on one bank in one cycle
      - compute requests are granted first, whole, in rotating priority; a
        transfer beat takes its group when no granted compute request uses
-       it; full-side requests yield one cycle in eight to waiting beats
-       (section `Scratchpad clients`_)
+       it; a request that uses the group of a beat that has lost seven
+       cycles yields (section `Scratchpad clients`_)
    * - error events of several units in one cycle
      - all are taken; the one from the lowest unit number is the cause
        reported
@@ -1586,14 +1594,16 @@ Arbitration runs in three steps in every cycle.
    it shares a bank.
 2. A transfer beat is granted when no granted compute request, the scrub
    write-back included, uses any bank of its group.
-3. A compute request that enables all 128 banks of its side yields that side
-   in any cycle in which a transfer beat on the side has lost seven cycles
-   in a row to such full-side requests. Full-side forms (the AUT, the one-
-   and two-operand VMU forms, multiply-accumulate from slots) therefore
-   leave the transfers one cycle in every eight, in which the transfers can
-   take all eight groups. A request that does not fill its side never
-   yields, so the NTT, whose requests cover 64 banks, never loses a cycle to
-   a transfer.
+3. A compute request that uses any bank of a group is held back in any
+   cycle in which a transfer beat of that group has lost seven unblocked
+   cycles in a row, whichever compute requests held the group. Every request
+   left in the arbitration then misses the group, so by step 2 the beat is
+   granted in its next unblocked cycle. Full-side forms (the AUT, the one-
+   and two-operand VMU forms, multiply-accumulate from slots) use every
+   group and therefore leave the transfers one cycle in every eight, in
+   which the transfers can take all eight groups. The NTT, whose requests
+   cover 64 banks, holds a group at most four cycles in a row, so beside
+   transfers alone it never loses a cycle to a transfer.
 
 A forced scrub slot blocks the read side for one cycle, and the clear sweep
 blocks both sides. A compute client keeps an ungranted request presented or
@@ -1623,16 +1633,39 @@ wait of at most 16 cycles for every mix of compute clients in the build.
    * - full-side form (AUT, VMU)
      - 7 cycles
      - 7 cycles
-   * - BCU
-     - set by its request pattern, which does not fill a side
-     - set by its request pattern
+   * - any other mix (BCU, scrub write-back, several units)
+     - 7 cycles
+     - 7 cycles
 
-At the share of one cycle in eight a transfer moves 128 words every eight
-cycles, so a LOAD or STORE limb of N words beside a full-side form takes N/16
-cycles of scratchpad access. The smallest watchdog budget that covers one
-such limb is N/16 + L + 256 cycles, where L is the longest memory latency
-(AR to the last R beat of a burst, or the last W beat to B). At N = 2^16 and
-L = 200 it is 4,552 cycles.
+At the share of one cycle in eight each transfer client moves 128 words every
+eight cycles, and a limb finishes only when the words its engine reads or
+writes ahead of the limb's last beat have also passed. The store engine holds
+at most two 1 KiB bursts open per port, so beside a full-side form a STORE
+limb of N words needs (N + 2,048)/16 cycles of scratchpad access. The load
+engine spreads its share over every burst it has in flight, and the memory
+may return those bursts in any order, so the first limb of a LOAD can finish
+only after every word in flight has landed. A LOAD step of k limbs holds at
+most k(N + 16) words in flight (each limb with its 16-word trailer), and its
+64 trackers per port hold at most 65,536 words, one limb at 2^16. The
+smallest watchdog budget of a job whose transfers run beside full-side forms
+is therefore listed below, where L is the longest memory latency (AR to the
+last R beat of a burst, or the last W beat to B) and k is the number of limbs
+of the job's largest LOAD step. The two-operand VMU forms write half rows, so
+beside them the load writes in the banks left free and its term does not
+apply.
+
+.. list-table:: Smallest watchdog budget beside full-side forms
+   :header-rows: 1
+
+   * - Full side
+     - Budget in cycles
+     - At L = 200
+   * - read side (two-operand VMU forms)
+     - (N + 2,048)/16 + L + 256
+     - 840 at 2^12, 4,680 at 2^16
+   * - both sides (AUT, one-operand VMU forms, multiply-accumulate from slots)
+     - max(N + 2,048, min(k(N + 16), 65,536))/16 + L + 256
+     - 1,484 at 2^12 with k = 4, 4,680 at 2^16
 
 Compute read data returns in ``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3)
 cycles after the grant, per bank, with ``poison`` set on a double error.
@@ -1732,6 +1765,7 @@ whose LIMB is the key limb, or 0 for a constant block.
 Seed writes
 -----------
 
-SEED_DATA writes reach the NTT unit as ``seed_wr_t`` pulses. The NTT unit
+SEED_DATA writes reach the NTT unit as ``seed_wr_t`` pulses, and the NTT
+unit writes the table one cycle after the pulse. The NTT unit
 reports a seed-table double error with ``seed_ded_t``, and the command
 processor clears VALID of that modulus.

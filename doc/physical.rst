@@ -1,6 +1,6 @@
 ..
    =============================================================================
-   physical.rst : synthesis, layout and timing of the multiplier lane
+   physical.rst : synthesis, timing and layout of the units and the lane
    =============================================================================
 
 ############################
@@ -12,16 +12,51 @@ Physical Design Datasheet
 Flow
 ====
 
-One checked modular multiplier lane (``vz_modmul`` with ``Stages`` = 7 and
-the default one-bit tag) is taken through the stock OpenROAD flow on ASAP7
-from one configuration, ``syn/lane/config.mk``, and one constraint file,
-``syn/constraint.sdc``. Every build goes to ``build/syn/``. The lane is the
-block that the NTT butterflies and the vector lanes instantiate, so its
-timing sets the clock of the whole datapath.
+Every unit of ``vz_top`` is synthesized at full size (``VzDefaultCfg``) on
+ASAP7 with the stock OpenROAD flow, one unit at a time, and timed with
+OpenSTA in OpenROAD at the slow and fast corners before placement. All runs share one
+configuration, ``syn/unit/config.mk``, and one constraint file,
+``syn/constraint.sdc``. The table ``syn/units.tsv`` lists the runs, one line
+each, and a new unit or block is added there.
+
+Two kinds of run are made. A block is a datapath module repeated many
+times, and it is synthesized once on its own: the multiplier lane
+(``vz_modmul``) and the NTT butterfly (``vz_ntt_bfly``, with its own
+multiplier inside). A unit is synthesized inside ``vz_top`` with the
+parameters ``vz_top`` gives it. The other instances of ``vz_top``, every
+instance of a block and the scratchpad banks are black boxes in a unit run,
+so each module is mapped once and a unit run stays below 3 GiB.
+
+A black box is timed through an interface model that ``syn/bbox_lib.py``
+writes for each unit run. Every input pin of the model has one setup time
+and every output pin one clock-to-output delay, the worst of the pins of
+its kind, as listed below.
+
+.. list-table:: Interface models of black boxes
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Black box
+     - Setup and clock-to-output delay
+   * - Block
+     - the internal part of the block's own worst input and output paths, at
+       each corner, from the block's run
+   * - Scratchpad bank
+     - those of the ``fakeregfile_128x64`` macro (50 ps and 218 ps), without
+       the row multiplexer of a tiled bank
+   * - Another unit
+     - the port budget of the constraint file (556 ps each), which is what
+       that unit's own run assumed
+
+A block port is registered in the unit on one side and inside the block on
+the other, apart from the logic that the block's own run times against its
+input and output delays. A path into a block is therefore timed twice: in
+the block's run from the input delay, and in the unit's run from the unit's
+register through the model, which carries the block's own part of it.
 
 The flow settings are listed below.
 
-.. list-table:: Lane flow settings
+.. list-table:: Flow settings
    :header-rows: 1
    :widths: 30 70
 
@@ -31,34 +66,44 @@ The flow settings are listed below.
      - ASAP7, RVT cells, NLDM libraries
    * - Front end
      - slang (``SYNTH_HDL_FRONTEND``), ``SYNTH_ARGS = -noabc``, no adder map
+   * - Hierarchy
+     - flattened (``SYNTH_HIERARCHICAL = 0``), black boxes set after
+       elaboration by ``syn/blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``)
+   * - Macros
+     - fakeregfile and fakeram7 libraries and abstracts in
+       ``ADDITIONAL_LIBS`` and ``ADDITIONAL_LEFS``
    * - Corners
      - ``CORNER = WC`` for synthesis, ``CORNERS = WC BC`` for timing
-   * - Floorplan
+   * - Threads and limits
+     - ``NUM_CORES = 2``, one run at a time, 14 GB of virtual memory and
+       60 minutes per run (four threads for the lane layout)
+   * - Lane floorplan
      - core utilization 50%, aspect ratio 1, placement density 0.60
-   * - Threads
-     - ``NUM_CORES = 4``
 
-The make targets are listed below.
+The make targets are listed below. None of them is part of ``make ci``.
 
 .. list-table:: Make targets
    :header-rows: 1
-   :widths: 20 80
+   :widths: 24 76
 
    * - Target
      - What it runs
+   * - ``make synth``
+     - every block and unit of ``syn/units.tsv`` in turn, then the
+       per-unit table (``build/syn/summary.txt``)
+   * - ``make synth-unit UNIT=u``
+     - one line of ``syn/units.tsv``: Yosys synthesis, interface models,
+       netlist repair and timing at both corners
+   * - ``make synth-cells MODULE=m``
+     - Yosys generic gate count of one module by submodule, for reading
    * - ``make synth-lane``
-     - Yosys synthesis and floorplan, then setup and hold slack per corner
-       with ideal clocks and no wire load
+     - lane synthesis and floorplan, then setup and hold slack per corner
    * - ``make pnr-lane``
-     - placement, clock tree, global and detailed routing, then RCX
-       extraction and slack per corner with propagated clocks, routed nets
-       and router violations
+     - lane placement, clock tree and routing, then RCX extraction and
+       slack per corner with propagated clocks
    * - ``make faultsim``
      - stuck-at fault simulation of the synthesized lane (see the Residue
        Check Fault Simulation datasheet)
-   * - ``make synth``
-     - synthesis and pre-placement timing of every repeated block and unit
-       (section `Whole Design`_)
 
 Constraints
 ===========
@@ -86,13 +131,488 @@ The port delays are listed below.
      - 4 fF load
 
 The maximum leaves a fifth of the period for wiring on either side, since
-every lane port is registered in the instantiating unit. The minimum of zero
-is the hardest hold case. There is no false path, multicycle path or other
-timing exception. The reset ``rst_ni`` is timed like the data inputs, so its
-recovery and removal checks are reported with the rest.
+every port of a unit or a block is registered on the far side. The minimum
+of zero is the hardest hold case. There is no false path, multicycle path or
+other timing exception.
 
-Synthesis and Floorplan
-=======================
+The unit timing in ``syn/sta.tcl`` reads the Yosys netlist into OpenROAD
+with the interface models and abstracts of the black boxes. Yosys buffers
+only the logic that it maps, so a net into the pins of many macros or black
+boxes leaves synthesis with a small driver, and such drivers are first
+resized against the library's slew and capacitance limits (``repair_design``).
+No buffer can be inserted before placement, and nets have no wire load. The
+clock is ideal, so hold is not reported. Resets are not yet buffered, so
+recovery and removal checks are off and data pins only are timed.
+
+Memories
+========
+
+All RAMs sit behind two wrappers, ``vz_ram_1r1w`` (one read and one write
+port) and ``vz_ram_sp`` (one port). In simulation each wrapper is its own
+behavioural model. In synthesis an array of at most 4,096 bits stays in
+flip-flops, and a larger one is built from ASAP7 macros by
+``vz_ram_1r1w_tiles`` or ``vz_ram_sp_tiles``: each picks the macro with the
+least total area for the array, enables only the row of macros that an
+address selects and multiplexes the read data by the registered row. The
+1R1W wrapper uses the fakeregfile macros (1R1W, 32x46, 64x64 and 128x64,
+write mask tied high) and the single-port wrapper the fakeram7 macros (no
+write mask). Both assume that a macro holds its read data while it is not
+read, as the behavioural models do. ``make test-common`` checks both tiled
+wrappers against the behavioural ones, with the macro models of
+``dv/macros/``.
+
+The arrays of the design and their implementation are listed below.
+
+.. list-table:: Arrays in synthesis
+   :header-rows: 1
+   :widths: 22 12 16 14 36
+
+   * - Array
+     - Unit
+     - Words x bits
+     - Bits
+     - Implementation
+   * - Step buffer
+     - cmd
+     - 512 x 512
+     - 262,144
+     - 32 x ``fakeregfile_128x64``
+   * - Seed table
+     - ntt
+     - 15,360 x 39
+     - 599,040
+     - 120 x ``fakeregfile_128x64``
+   * - Output buffer
+     - ntt
+     - 48 x 2,544
+     - 122,112
+     - 40 x ``fakeregfile_64x64``
+   * - Read trackers, per port
+     - load
+     - 64 x 97
+     - 6,208
+     - 2 x ``fakeregfile_64x64``
+   * - Scratchpad bank, 128 of them
+     - spad
+     - 32,768 x 39
+     - 1,277,952
+     - black box
+   * - Modulus table
+     - cmd
+     - 60 x 97
+     - 5,820
+     - flip-flops, see below
+   * - Write trackers, per port
+     - store
+     - 64 x 49
+     - 3,136
+     - flip-flops
+   * - Write lanes, 4 per port
+     - store
+     - 4 x 513
+     - 2,052
+     - flip-flops
+
+The modulus table stays in flip-flops. It has a read port for each of the
+six execution units and one for the register interface, each answers in
+the next cycle, which the load and store engines rely on, and a register
+write reads and rewrites its entry in the cycle of the access. A register
+file serves one read per cycle and answers from its output, so a macro
+build needs one copy per port (two 64x64 macros each) and moves the
+SECDED decoders into the cycle of the consumer, which changes the lookup
+timing of the load and store engines. The flop table costs 80,028 Yosys
+generic gates with its multiplexers and decoders, a fifth of the command
+processor (``make synth-cells MODULE=vz_cmd``), which is more area than
+such a macro build, so it is listed as a known issue. The write lanes of
+the store engine are four words deep, where a macro row would be mostly
+unused, and the write trackers are under the size limit.
+
+The output buffer moved from flip-flops to 40 register-file macros. Its
+2,544-bit entries made it the largest flop array of the NTT unit.
+
+The seed table is 120 macros of 128 words, and every one of them takes the
+same write data and read address. The write data are registered in
+``vz_ntt_seed`` after the SECDED encoder, so that the net into the 120
+macros starts at a flip-flop. A read in the cycle after a host write returns
+the old word.
+
+Scratchpad Bank
+---------------
+
+Each of the 128 scratchpad banks is a 1R1W array of 32,768 words of 39
+bits, and ``make synth`` keeps it a black box. ASAP7 offers no 1R1W macro
+of that depth. Two ways of building a bank from the platform's macros are
+compared below.
+
+.. list-table:: A 32,768 x 39 1R1W bank from ASAP7 macros
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Construction
+     - Macros per bank
+     - Area per bank
+     - Area of 128 banks
+   * - ``fakeregfile_128x64``, 256 rows of one macro, 25 bits unused
+     - 256
+     - 70,448 um²
+     - 9.02 mm²
+   * - ``fakeram7_2048x39``, 16 rows, each macro accessed twice per cycle
+     - 16
+     - 53,662 um²
+     - 6.87 mm²
+
+The register-file construction is a true 1R1W bank with the wrapper's
+tiling, at the cost of a 256-to-1 read multiplexer of 39 bits per bank and
+32,768 macros to place. The single-port construction needs a write and a
+read in every 2.78 ns cycle, so each macro runs at 720 MHz from a doubled
+clock. The fake macro's minimum period of 157 ps allows it, but a real
+2,048-word SRAM at 720 MHz in 7 nm is not assured. The register-file
+construction is the one the layout at reduced depth uses.
+
+Load Engine Cells
+=================
+
+The load engine was the largest unit. Its cells before and after the
+changes are listed below by module, as Yosys generic gates before mapping,
+counted by ``make synth-cells MODULE=vz_load``. Each row sums every
+instance of the module and leaves out its submodules.
+
+.. list-table:: Load engine generic gates (``make synth-cells MODULE=vz_load``)
+   :header-rows: 1
+   :widths: 34 10 18 18 20
+
+   * - Module
+     - Instances
+     - Gates before
+     - Gates after
+     - Flip-flops before
+   * - ``vz_load_spadwr``, scratchpad write scheduler
+     - 1
+     - 73,539
+     - 73,539
+     - 4,778
+   * - ``vz_load_sum``, range check and checksum terms
+     - 4
+     - 63,440
+     - 63,440
+     - 5,080
+   * - ``vz_ram_1r1w``, read trackers
+     - 8
+     - 50,928
+     - 8 and 8 macros
+     - 25,220
+   * - ``vz_load_limbs``, per-limb counts and checksums
+     - 1
+     - 50,408
+     - 40,480
+     - 5,901
+   * - ``vz_fifo``, skid buffers and AR queues
+     - 12
+     - 31,936
+     - 31,936
+     - 18,036
+   * - ``vz_load_port``, read managers
+     - 4
+     - 16,208
+     - 16,208
+     - 3,664
+   * - ``vz_agu``, address quads
+     - 8
+     - 12,472
+     - 12,472
+     - 1,192
+   * - Others (reduction, contexts, bursts, errors, step queue)
+     - 9
+     - 29,036
+     - 29,036
+     - 5,834
+   * - Total
+     -
+     - 327,967
+     - 267,119
+     - 69,705
+
+Most of the cells were flip-flops and multiplexers of four kinds of state:
+the read trackers (two tables of 64 entries per port, 55 and 42 bits, each
+under the size limit and so in flops), the skid buffers (two FIFOs of four
+542-bit beats per port), the per-limb checksum state and the write
+scheduler's choice of beats for the eight bank groups. ASAP7 has no
+flip-flop with an enable, so each of these flops also costs a multiplexer
+cell after mapping.
+
+The two tracker tables of a port are now one table of 64 words of 97 bits,
+which is over the size limit and is built from two register-file macros.
+In the per-limb checksums, the two ports of a pair add their contributions
+once when both belong to the same limb, and each of the 16 limb entries
+selects its pair sums instead of adding four masked terms.
+
+The skid buffers stay in flops, because the write scheduler chooses among
+the buffered beats of every port in the same cycle. The checksum terms of
+``vz_load_sum`` are the arithmetic of sixteen words per beat on four ports
+at full rate. After mapping, the load engine is the unit listed in the
+table of the next section.
+
+Unit Synthesis and Timing
+=========================
+
+The figures below were measured by ``make synth`` units run two or three at
+a time (``make synth-unit`` with the rows of ``syn/units.tsv``). A row gives
+one block or unit with its instances in ``vz_top``, its standard cells,
+flip-flops and macros, the bits those macros hold, the area of cells and
+macros, and the worst setup slack at both corners with the worst path at
+the slow corner. A unit's figures leave out its black boxes, whose own rows
+are counted once per instance in the design totals. The scratchpad banks
+are in no row.
+
+The run covers every unit except the basis conversion unit, whose run had
+not finished when this table was written, so the conversion unit is missing
+from the totals and its lane block shows no instances. The scratchpad row
+was measured on the present arbitration.
+
+.. list-table:: Per-unit synthesis and timing (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Flip-flops
+     - Macros
+     - Macro bits
+     - Area (um²)
+     - WC setup (ps)
+     - BC setup (ps)
+     - Worst path (WC)
+   * - vz_modmul
+     - 71
+     - 25,608
+     - 1,080
+     - 0
+     - 0
+     - 3,143
+     - +517
+     - +1,378
+     - ``k_i[1]`` to ``s1_ab_pp[30]$_DFFE_PP_/D``
+   * - vz_ntt_bfly
+     - 64
+     - 29,727
+     - 1,519
+     - 0
+     - 0
+     - 3,708
+     - +460
+     - +1,356
+     - ``mod_mul_i[7]`` to ``u_mul.s1_ab_pp[30]$_DFFE_PP_/D``
+   * - vz_vmu_lane
+     - 128
+     - 29,389
+     - 1,344
+     - 0
+     - 0
+     - 3,621
+     - +438
+     - +1,339
+     - ``mod_mul_i[9]`` to ``u_mul.s1_ab_pp[62]$_DFFE_PP_/D``
+   * - vz_bcu_mac
+     - 0
+     - 33,086
+     - 1,378
+     - 0
+     - 0
+     - 4,073
+     - +428
+     - +1,336
+     - ``modulus_i[8]`` to ``u_modmul.s1_ab_pp[95]$_DFFE_PP_/D``
+   * - cmd
+     - 1
+     - 493,771
+     - 40,800
+     - 32
+     - 262,144
+     - 66,451
+     - +363
+     - +1,013
+     - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
+   * - load
+     - 1
+     - 385,542
+     - 54,661
+     - 8
+     - 32,768
+     - 56,732
+     - -1,313
+     - +764
+     - ``u_load.u_spadwr.rr_q[0]$_DFF_PN0_/QN`` to ``u_load.u_spadwr.desc_beat_o[451]$_DFF_PN0_/D``
+   * - store
+     - 1
+     - 662,069
+     - 118,288
+     - 0
+     - 0
+     - 91,637
+     - +472
+     - +1,361
+     - ``u_store.u_stepq.rd_ptr_q[0]$_DFFE_PN0P_/QN`` to ``u_cmd/unit_busy_i[63]``
+   * - spad
+     - 1
+     - 250,134
+     - 51,530
+     - 0
+     - 0
+     - 38,900
+     - +514
+     - +1,090
+     - ``u_ntt/spad_rd_req_o[1951]`` to ``u_store/spad_rd_gnt_i[4]``
+   * - ntt
+     - 1
+     - 316,772
+     - 33,494
+     - 160
+     - 1,146,880
+     - 81,441
+     - +575
+     - +1,615
+     - ``u_ntt.u_col2.gen_bfly[16].u_bfly/y_o[8]`` to ``u_ntt.u_sum.gen_tree[1].sum0_q[304]$_DFFE_PP_/D``
+   * - vmu
+     - 1
+     - 233,048
+     - 27,447
+     - 110
+     - 161,920
+     - 38,691
+     - +670
+     - +1,615
+     - ``u_vmu.in_valid_q$_DFF_PN0_/QN`` to ``u_vmu.gen_lane[0].u_lane/in_valid_i``
+   * - aut
+     - 1
+     - 468,238
+     - 54,946
+     - 109
+     - 160,448
+     - 68,976
+     - -400
+     - +1,196
+     - ``u_spad/wr_gnt_o[2]`` to ``u_aut.u_obuf.rd_ptr_q[4]$_DFFE_PN0P_/D``
+   * - integrity
+     - 1
+     - 110,115
+     - 13,099
+     - 0
+     - 0
+     - 13,955
+     - +1,069
+     - +1,615
+     - ``u_vmu/busy_o[6]`` to ``u_integrity.retries_q[126]$_DFFE_PN0P_/D``
+   * - Design
+     - 
+     - 10,402,177
+     - 740,193
+     - 419
+     - 1,764,160
+     - 1,380,745
+     - -1,313
+     - +764
+     -
+
+The command processor, store engine, scratchpad, NTT, vector and integrity
+units and every repeated block meet 360 MHz at both corners before
+placement. The load engine and the automorphism unit miss at the slow
+corner, and the design totals carry the load engine's worst slack.
+
+.. list-table:: Paths that miss 360 MHz at the slow corner (``make synth``)
+   :header-rows: 1
+   :widths: 12 12 40 36
+
+   * - Unit
+     - WC slack
+     - Path
+     - State
+   * - load
+     - -1,313 ps
+     - the write client's beat choice, which visited the four ports one
+       after the other and took two beats from each against the classes
+       left open by every earlier take, eight searches in series
+     - not changed; a parallel choice (every group asks one port for its
+       oldest beat, every port lets go the oldest two asked) was built and
+       kept the load rate, but changed the job-table count of one
+       lifecycle case and was not timed, so it is not in the design
+   * - aut
+     - -400 ps
+     - scratchpad write grant into the output buffer's pop, which enables
+       the 117-bit head and skid registers and the read pointer; the net
+       has 117 loads and is timed unbuffered (1,763 ps on one NOR2 cell)
+     - not changed; the logic after the grant is five cells deep, and the
+       net needs a buffer tree or a duplicated enable
+
+Each run's Yosys wall time and peak memory are listed below. The runs
+added up to 184 minutes, two or three at a time beside test builds on a
+machine whose load average stayed between 10 and 24, and no run took more
+than 3.1 GiB.
+
+.. list-table:: Run time and memory of each run (``make synth``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run
+     - Yosys wall time
+     - Peak memory
+   * - lane, bfly, vlane, blane
+     - 1.6, 1.9, 1.8 and 2.9 min
+     - 0.2 GiB each
+   * - cmd
+     - 30.0 min
+     - 3.1 GiB
+   * - load
+     - 43.5 min
+     - 3.1 GiB
+   * - store
+     - 25.1 min
+     - 3.1 GiB
+   * - spad
+     - 9.4 min
+     - 3.1 GiB
+   * - ntt
+     - 38.9 min
+     - 3.1 GiB
+   * - vmu
+     - 8.4 min
+     - 3.1 GiB
+   * - aut
+     - 14.2 min
+     - 3.1 GiB
+   * - integrity
+     - 5.8 min
+     - 3.1 GiB
+
+The timing before placement leaves high-fanout nets unbuffered, because
+``repair_design`` inserts no buffers without placement, so a path through
+a net of that kind is pessimistic by the delay of a missing buffer tree.
+The figure is reported as measured.
+
+The earlier run of ``make synth``, before the vector, automorphism and
+conversion units, missed 360 MHz in the command processor (-278 ps, the
+dispatcher's job choice and 32-to-1 field select) and the NTT (-306 ps in
+the sum check operands, -46 ps in the seed write encoder, -2,548 ps on the
+seed read address before drivers were resized). The dispatcher now picks a
+step in one cycle and assembles its command in the next, the sum check
+registers its operands and residues ahead of the multiplier, and the seed
+writes are registered before the table. Both units meet timing in the
+table above.
+
+The seed read address and write data still reach 120 macros, which cover
+about 34,000 um², from one register each, so the layout must build buffer
+trees for these nets.
+
+Multiplier Lane Layout
+======================
+
+One multiplier lane (``vz_modmul`` with ``Stages`` = 7 and the default
+one-bit tag) is also taken through placement and routing, from its own
+configuration ``syn/lane/config.mk`` and the same constraint file. The
+lane is the block that the NTT butterflies and the vector lanes
+instantiate, so its timing sets the clock of the whole datapath.
+
+Lane Synthesis and Floorplan
+----------------------------
 
 The figures below were measured by ``make synth-lane``. Floorplan timing
 uses ideal clocks and no wire load, so its hold figures are not a sign-off
@@ -130,8 +650,8 @@ it includes the 556 ps input delay. The floorplan adds seven cells because
 it gives each of the eight tied-off set pins its own tie cell. Synthesis
 and floorplan took 3.5 minutes on a shared machine.
 
-Placement and Routing
-=====================
+Lane Placement and Routing
+--------------------------
 
 The figures below were measured by ``make pnr-lane``, after detailed
 routing, with parasitics extracted by OpenRCX and read back as SPEF for both
@@ -175,39 +695,17 @@ optimization pass. The run from
 placement to the end of routing took 71 minutes on four threads on a
 shared machine, 52 of them in detailed routing.
 
-Whole Design
-============
-
-``make synth`` synthesizes the design unit by unit, in the order of
-``syn/units.tsv``, from one configuration (``syn/unit/config.mk``) and the
-constraint file above. Repeated blocks (the multiplier lane and the NTT
-butterfly) are synthesized once on their own. Each unit is then synthesized
-inside ``vz_top`` with every other instance and every repeated block as a
-black box whose timing model comes from the block's own run, and each unit
-is timed with OpenSTA at the WC and BC corners before placement, on data
-pins only. ``syn/summary.py`` collects instances, cells, flip-flops, macro
-bits, area, worst setup slack and the worst path of every unit.
-
-Arrays over 4,096 bits are built by the RAM wrappers from the platform's
-fake RAM macros (``vz_ram_1r1w_tiles`` and ``vz_ram_sp_tiles``), whose
-simulation models are in ``dv/macros``. The scratchpad banks stay black
-boxes at full depth, because ASAP7 has no 1R1W macro of that size. The load
-engine's tracker fields and burst addresses were moved into one
-macro-sized table behind the RAM wrapper.
-
-The vector, automorphism and basis conversion units are not yet listed in
-``syn/units.tsv``, and no complete ``make synth`` run of the present design
-is recorded here, so this datasheet gives no per-unit figures.
-
 Not Run
 =======
 
 The following were not run, and no figure above depends on them.
 
-* Layout of any block other than the lane (``make pnr`` over every unit).
-* Gate-level simulation of the routed lane netlist and equivalence checking
-  of it against the RTL.
+* Layout of any unit (placement, clock tree and routing). The lane is the
+  only block laid out (``make pnr-lane``).
+* Timing with wire parasitics or propagated clocks for any unit, and hold
+  timing of the units.
+* Gate-level simulation of a synthesized or routed netlist, and
+  equivalence checking of a netlist against the RTL.
+* A scratchpad bank built from macros at full depth.
 * Fill, GDS merge and KLayout DRC (``make finish``). The router's own DRC
   count is the only layout check.
-* ``make synth`` over every unit of the present design, and the timing of
-  the vector, automorphism and basis conversion units.

@@ -6,6 +6,7 @@
 set -u
 bin=$1; build=$2; name=$3; seed=$4
 dir="$build/${name//:/_}"
+start=$SECONDS
 mkdir -p "$dir"
 if ! PYTHONDONTWRITEBYTECODE=1 PYTHONPATH=dv/model ${PYTHON:-python3} -m vzmodel "$name" "$seed" "$dir" \
      --cases dv/tests/cases > "$dir/model.log" 2>&1; then
@@ -18,8 +19,8 @@ if grep -q "^spad_rows 8000$" "$dir/script.txt"; then
 fi
 "$bin" ${SIM_ARGS:-} +verilator+seed+"$seed" +case="$dir" > "$dir/sim.log" 2>&1
 if grep -q "^TB RESULT: PASS" "$dir/sim.log"; then
-  echo "PASS $name"
+  echo "PASS $name ($((SECONDS - start)) s)"
 else
-  echo "FAIL $name ($dir/sim.log)"
+  echo "FAIL $name ($dir/sim.log, $((SECONDS - start)) s)"
   exit 1
 fi

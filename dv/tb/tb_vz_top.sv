@@ -83,7 +83,7 @@ module tb_vz_top;
   for (genvar b = 0; b < NumBanks; b++) begin : g_spad_poke
     always @(negedge clk) begin
       if (spad_poke.valid && spad_poke.bank == b) begin
-        dut.u_spad.g_bank[b].u_ram.gen_flops.mem[spad_poke.row] ^= spad_poke.mask;
+        dut.u_spad.g_bank[b].u_ram.mem[spad_poke.row] ^= spad_poke.mask;
         spad_poke.valid = 1'b0;
       end
     end
@@ -91,8 +91,31 @@ module tb_vz_top;
 
   always @(negedge clk) begin
     if (seed_poke.valid) begin
-      dut.u_ntt.u_seed.u_ram.gen_flops.mem[seed_poke.row] ^= seed_poke.mask;
+      dut.u_ntt.u_seed.u_ram.mem[seed_poke.row] ^= seed_poke.mask;
       seed_poke.valid = 1'b0;
+    end
+  end
+
+  // the q word of one modulus-table entry
+  always @(negedge clk) begin
+    if (mod_poke.valid) begin
+      dut.u_cmd.u_modtab.code_q[mod_poke.row].q ^= mod_poke.mask;
+      mod_poke.valid = 1'b0;
+    end
+  end
+
+  // rows of forward transform results summed for the sum check
+  always @(posedge clk) begin
+    if (dut.u_ntt.u_sum.gen_tree[1].valid_q[2]) sum_rows++;
+  end
+
+  // The partial sum of the result rows is held at zero, so the sum check sees
+  // the words change after the butterflies and their residue checks.
+  always @(negedge clk) begin
+    if (sum_force_cycles != 0) begin
+      force dut.u_ntt.u_sum.gen_tree[1].sum2_q = '0;
+      sum_force_cycles--;
+      if (sum_force_cycles == 0) release dut.u_ntt.u_sum.gen_tree[1].sum2_q;
     end
   end
 
@@ -180,6 +203,68 @@ module tb_vz_top;
   end
 
   // ===========================================================================
+  // Transfer trace
+  // ===========================================================================
+
+  // With +xfer_trace every cycle in which a transfer is under way prints one
+  // line: beats presented and granted per side, full-side compute requests and
+  // yields, AXI beats, unit progress and the watchdog timers of entries 0 to 3.
+  bit xfer_trace;
+  initial xfer_trace = $test$plusargs("xfer_trace");
+
+  always @(posedge clk) begin
+    int unsigned r_beats;
+    int unsigned r_stalled;
+    int unsigned w_beats;
+    int unsigned ar_count;
+    int unsigned aw_count;
+    int unsigned b_count;
+    int unsigned skid_count;
+    logic [SpadGroups-1:0] store_groups;
+    logic [SpadGroups-1:0] load_groups;
+    if (xfer_trace && !in_reset) begin
+      r_beats    = 0;
+      r_stalled  = 0;
+      w_beats    = 0;
+      ar_count   = 0;
+      aw_count   = 0;
+      b_count    = 0;
+      skid_count = 0;
+      for (int p = 0; p < AxiPorts; p++) begin
+        r_beats   += int'(axi_rsp[p].r_valid && axi_req[p].r_ready);
+        r_stalled += int'(axi_rsp[p].r_valid && !axi_req[p].r_ready);
+        w_beats   += int'(axi_req[p].w_valid && axi_rsp[p].w_ready);
+        ar_count  += int'(axi_req[p].ar_valid && axi_rsp[p].ar_ready);
+        aw_count  += int'(axi_req[p].aw_valid && axi_rsp[p].aw_ready);
+        b_count   += int'(axi_rsp[p].b_valid && axi_req[p].b_ready);
+        skid_count += $countones(dut.u_load.skid_valid[p]);
+      end
+      for (int g = 0; g < SpadGroups; g++) begin
+        store_groups[g] = dut.store_rd_req.valid && dut.store_rd_req.en[g*BeatWords];
+        load_groups[g]  = dut.load_wr_req.valid && dut.load_wr_req.en[g*BeatWords];
+      end
+      if (store_groups != '0 || load_groups != '0 || r_beats != 0 || w_beats != 0
+          || b_count != 0 || dut.unit_prog[ExecLoad].limb.valid
+          || dut.unit_prog[ExecStore].limb.valid || dut.unit_prog[ExecLoad].start.valid
+          || dut.unit_prog[ExecStore].start.valid) begin
+        $display("XT %0d rd %b%b y%0d s %h/%h wr %b%b y%0d l %h/%h ar %0d r %0d rs %0d skid %0d aw %0d w %0d b %0d lp %b%b%0d sp %b%b%0d t %0d %0d %0d %0d",
+                 cycle,
+                 dut.u_aut.spad_rd_req_o.valid, dut.spad_rd_gnt[2],
+                 dut.u_spad.u_rd_side.yield != '0, store_groups, dut.store_rd_gnt,
+                 dut.u_aut.spad_wr_req_o.valid, dut.spad_wr_gnt[2],
+                 dut.u_spad.u_wr_side.yield != '0, load_groups, dut.load_wr_gnt,
+                 ar_count, r_beats, r_stalled, skid_count, aw_count, w_beats, b_count,
+                 dut.unit_prog[ExecLoad].start.valid, dut.unit_prog[ExecLoad].limb.valid,
+                 dut.unit_prog[ExecLoad].limb.job,
+                 dut.unit_prog[ExecStore].start.valid, dut.unit_prog[ExecStore].limb.valid,
+                 dut.unit_prog[ExecStore].limb.job,
+                 dut.u_integrity.timer_q[0], dut.u_integrity.timer_q[1],
+                 dut.u_integrity.timer_q[2], dut.u_integrity.timer_q[3]);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Automorphism and basis conversion probes
   // ===========================================================================
 
@@ -230,16 +315,41 @@ module tb_vz_top;
     end
   end
 
-  // low accumulator word of one multiply-accumulate lane
+  // low accumulator word of one multiply-accumulate lane, or its operand
+  // register after the residue was taken at the read
   always @(negedge clk) begin
     if (unit_force_cycles[ProbeBcu] != 0) begin
-      force dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[3] = 1'b1;
-      force dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[4] = 1'b0;
+      if (unit_force_site[ProbeBcu] == SiteOperand) begin
+        force dut.u_bcu.gen_lane[5].u_mac.op_q.value[3] = 1'b1;
+        force dut.u_bcu.gen_lane[5].u_mac.op_q.value[4] = 1'b0;
+      end else begin
+        force dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[3] = 1'b1;
+        force dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[4] = 1'b0;
+      end
       unit_force_cycles[ProbeBcu]--;
       if (unit_force_cycles[ProbeBcu] == 0) begin
-        release dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[3];
-        release dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[4];
+        if (unit_force_site[ProbeBcu] == SiteOperand) begin
+          release dut.u_bcu.gen_lane[5].u_mac.op_q.value[3];
+          release dut.u_bcu.gen_lane[5].u_mac.op_q.value[4];
+        end else begin
+          release dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[3];
+          release dut.u_bcu.gen_lane[5].u_mac.acc_lo_q[4];
+        end
       end
+    end
+  end
+
+  // The head row of the automorphism output buffer is popped as if its job
+  // were dead, so the row is lost without a write and only the sum sees it.
+  bit aut_dropping = 1'b0;
+  always @(negedge clk) begin
+    if (aut_dropping) begin
+      release dut.u_aut.u_obuf.head_drop;
+      aut_dropping = 1'b0;
+    end else if (aut_drop_rows != 0 && dut.u_aut.u_obuf.head_valid_q && !dut.u_aut.u_obuf.head_drop) begin
+      force dut.u_aut.u_obuf.head_drop = 1'b1;
+      aut_dropping = 1'b1;
+      aut_drop_rows--;
     end
   end
 
@@ -251,7 +361,7 @@ module tb_vz_top;
   for (genvar b = 0; b < ConstBanks; b++) begin : g_const_poke
     always @(negedge clk) begin
       if (const_poke.valid && const_poke.row % ConstBanks == b) begin
-        dut.u_bcu.u_ctrl.u_const.gen_bank[b].u_ram.gen_flops.mem[const_poke.row / ConstBanks] ^= const_poke.mask;
+        dut.u_bcu.u_ctrl.u_const.gen_bank[b].u_ram.mem[const_poke.row / ConstBanks] ^= const_poke.mask;
         const_poke.valid = 1'b0;
       end
     end

@@ -679,6 +679,20 @@ module vz_tb_host
         end
         $display("[%0d] register %h reached %h", cycle, a[15:0], data);
       end
+      "pollge": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        forever begin
+          reg_read(a[15:0], data);
+          if ((data & c[31:0]) >= b[31:0]) break;
+          repeat (PollGap) @(cb);
+        end
+        $display("[%0d] register %h reached %h", cycle, a[15:0], data);
+      end
+      // software writes one beat of card memory, such as a descriptor
+      "memwr": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, beat_data));
+        mem_write(addr_t'(a), beat_data, '1);
+      end
       "pollt": begin
         void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
         polls = 0;
@@ -777,12 +791,17 @@ module vz_tb_host
         end
       end
       "unit_force": begin
-        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        // the site is optional and only the conversion probe has a second one
+        d = 64'(SiteFirst);
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
         if (a >= 64'(NumProbes) || !ProbesPresent[int'(a)]) begin
           fail($sformatf("probe %0d is not in this testbench build", a));
+        end else if (d >= 64'(NumSites) || (d != 64'(SiteFirst) && a != 64'(ProbeBcu))) begin
+          fail($sformatf("probe %0d has no force site %0d", a, d));
         end else begin
           if (c < 64'(NumWatches)) watch_error(int'(c), $sformatf("probe %0d forced", a));
           probes_armed = 1'b1;
+          unit_force_site[int'(a)] = int'(d);
           unit_force_cycles[int'(a)] = int'(b);
           while (unit_force_cycles[int'(a)] != 0) @(cb);
           $display("[%0d] probe %0d datapath forced for %0d cycles", cycle, a, b);
@@ -833,6 +852,26 @@ module vz_tb_host
         lane_force_cycles = int'(a);
         while (lane_force_cycles != 0) @(cb);
         $display("[%0d] vector lane %0d register forced for %0d cycles", cycle, ForcedLane, a);
+      end
+      "mod_flip": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        mod_poke = '{valid: 1'b1, bank: 0, row: int'(a), mask: b[CodeW-1:0]};
+        while (mod_poke.valid) @(cb);
+        $display("[%0d] q word of modulus %0d flipped by %h", cycle, a, b[CodeW-1:0]);
+      end
+      "sum_force": begin
+        longint unsigned start = sum_rows;
+        void'($sscanf(line, "%s %h", cmd, a));
+        while (sum_rows == start) @(cb);
+        sum_force_cycles = int'(a);
+        while (sum_force_cycles != 0) @(cb);
+        $display("[%0d] transform result sum held at zero for %0d cycles", cycle, a);
+      end
+      "aut_drop": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        aut_drop_rows = int'(a);
+        while (aut_drop_rows != 0) @(cb);
+        $display("[%0d] %0d automorphism result rows dropped", cycle, a);
       end
       "spad_flip": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));

@@ -113,7 +113,7 @@ package vz_tb_pkg;
     longint unsigned last_late_rd;
   } probe_t;
 
-  // scratchpad or seed-table word poked between clock edges
+  // scratchpad, seed-table or modulus-table word poked between clock edges
   typedef struct {
     bit              valid;
     int unsigned     bank;
@@ -158,6 +158,12 @@ package vz_tb_pkg;
   localparam int unsigned NumProbes = 2;
   localparam int unsigned ProbeAut  = 0;
   localparam int unsigned ProbeBcu  = 1;
+
+  // force sites of a probe: its first site, or the operand register of a
+  // conversion lane, which the scaling and accumulation passes both load
+  localparam int unsigned NumSites    = 2;
+  localparam int unsigned SiteFirst   = 0;
+  localparam int unsigned SiteOperand = 1;
 
   // constant RAM of the basis conversion unit: word w in bank w[3:0], row w[11:4]
   localparam int unsigned ConstBanks = 16;
@@ -212,11 +218,16 @@ package vz_tb_pkg;
   longint unsigned lane_rows = 0;
   probe_t          probes[NumProbes] = '{default: '{default: '0}};
   int unsigned     unit_force_cycles[NumProbes] = '{default: 0};
+  int unsigned     unit_force_site[NumProbes] = '{default: 0};
   bit              probes_armed = 1'b0;
   bit              abort_seen = 1'b0;
   longint unsigned abort_cycle = 0;
   longint unsigned const_done_count = 0;
   poke_t           const_poke = '{default: '0};
+  poke_t           mod_poke = '{default: '0};
+  int unsigned     sum_force_cycles = 0;
+  longint unsigned sum_rows = 0;
+  int unsigned     aut_drop_rows = 0;
   longint unsigned bfly_changes = 0;
   bit              test_done = 1'b0;
   bit              powered = 1'b0;

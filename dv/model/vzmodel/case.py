@@ -92,6 +92,8 @@ class Job:
         # the case guarantees zeros in the region, for steps that read it unloaded
         self.fresh_region = False
         self.spad_flips = []
+        # moduli whose table entry holds a double error while the job runs
+        self.bad_moduli = set()
 
     @property
     def n(self):
@@ -169,6 +171,9 @@ class Queue:
         self.clear_stops = 0
         # ring indices before whose doorbell software clears QUEUE_FAILED
         self.failed_clears = set()
+        # software reuses ring entries: descriptor i is written once entry
+        # i - 2^dr_size_log has retired, so the ring may hold fewer entries than jobs
+        self.wrap = False
 
     def job(self, tag=None, log_n=12, region_slots=1, **kwargs):
         if tag is None:
@@ -268,6 +273,9 @@ class Case:
         self.injections = []
         # moduli whose seed table holds a double error from the start
         self.seed_faults = set()
+        # scratchpad words, as (page, word), with a double error that only the
+        # scrubber reads, each found exactly once
+        self.scrub_faults = []
         self.irq = False
         self.timeout = 200_000
         self.read_latency = (1, 200)
@@ -372,7 +380,7 @@ class Case:
     def place_descriptors(self):
         for queue in self.queues.values():
             size = 1 << queue.dr_size_log
-            if len(queue.jobs) > size:
+            if len(queue.jobs) > size and not queue.wrap:
                 raise ModelError("queue %d holds more jobs than its ring" % queue.qid)
-            for index, job in enumerate(queue.jobs):
+            for index, job in enumerate(queue.jobs[:size]):
                 self.mem.write(queue.dr_base + (index % size) * spec.BURST_BYTES, job.words())

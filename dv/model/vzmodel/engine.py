@@ -277,6 +277,7 @@ class Attempt:
         job = self.job
         for s in range(self.hdr.step_count):
             step = desc.Step(s, self.hdr.record(s))
+            self._lookup(step)
             if step.opcode == spec.OP_LOAD:
                 self.load(step)
             elif step.opcode == spec.OP_STORE:
@@ -289,6 +290,17 @@ class Attempt:
                 for flip in job.spad_flips:
                     if flip.after_step == s:
                         self.flipped[flip.word] = flip.bits
+
+    def _lookup(self, step):
+        """A modulus-table double error is taken by whichever unit looks the
+        entry up first, possibly for a later step, so only the limb is fixed."""
+        if self.job is None or not self.job.bad_moduli:
+            return
+        for limb in range(step.limb_count):
+            if step.first_mod + limb in self.job.bad_moduli:
+                self.model.out.ecc_uncorr += 1
+                self.model.out.ecc_uncorr_exact = False
+                raise Abort(spec.CAUSE_MOD_DED, None, limb, unit=None)
 
     # scratchpad errors ------------------------------------------------------
 
@@ -482,6 +494,15 @@ class Model:
         self.out.ecc_uncorr_exact = False
         self.invalid_moduli.add(index)
 
+    def scrub_ded(self, page, word):
+        """A fault record without a job: DETAIL holds the row and bank. Queue,
+        unit, step and limb of such a record are left open."""
+        row, bank = spec.spad_place(page, word)
+        self.out.ecc_uncorr += 1
+        mask = [0x0000_FF10, 0, 0, 0x003F_FFFF, 0]
+        self.push_fault(desc.fault_words(0, False, spec.CAUSE_SCRUB_DED, detail=row << 7 | bank),
+                        mask)
+
     # bookkeeping -------------------------------------------------------------
 
     def record_store(self, addr, q):
@@ -505,6 +526,8 @@ class Model:
 
     def fetch(self, queue, index):
         addr = queue.dr_base + (index % (1 << queue.dr_size_log)) * spec.BURST_BYTES
+        if queue.wrap:
+            self.mem.write(addr, queue.jobs[index].words())
         words = []
         error = False
         for beat in range(spec.BURST_BYTES // spec.BEAT_BYTES):
@@ -655,6 +678,8 @@ class Model:
         self.check_hazards()
         for qid in sorted(self.case.queues):
             self.run_queue(self.case.queues[qid])
+        for page, word in self.case.scrub_faults:
+            self.scrub_ded(page, word)
         self.out.final = self.mem
         self._compare_regions()
         return self.out

@@ -198,3 +198,17 @@ MODE_REVERSE = 2
 
 def spad_words(spad_rows=SIM_SPAD_ROWS):
     return spad_rows * NUM_BANKS
+
+
+def spad_place(page, word):
+    """Row and bank of region word `word` of a region starting at `page`."""
+    odd = even = 0
+    for bit in range(7, 22):
+        if word >> bit & 1:
+            if bit % 2:
+                odd ^= 1
+            else:
+                even ^= 1
+    bank = (((word >> 6 & 1) ^ odd) << 6) | (((word >> 5 & 1) ^ even) << 5) | (word & 0x1F)
+    row = page * (PAGE_WORDS // NUM_BANKS) + (word >> 7)
+    return row, bank

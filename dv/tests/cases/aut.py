@@ -11,12 +11,14 @@ from vzmodel.engine import Abort
 
 LARGEST_Q_2_17 = 0xFFF00001
 
-# DR-16 reading: a limb of N words at one cycle in eight of the scratchpad, plus
-# memory latency
-# the specification's smallest budget beside a full-side form: N/16 cycles of
-# scratchpad share, the longest memory latency and 256 cycles
+# the specification's smallest budget beside forms that fill both sides: the
+# words in flight ahead of a limb's last beat at one cycle in eight, the
+# longest memory latency and 256 cycles
 LONGEST_LATENCY = 200
 BUDGET_MARGIN = 256
+STORE_WORDS_OPEN = 2048
+TRAILER_WORDS = 16
+LOAD_WORDS_IN_FLIGHT = 65536
 
 # unit numbers of the testbench's compute-unit probes
 PROBE_AUT = 0
@@ -25,8 +27,11 @@ NO_WATCH = 0xFF
 ACTIVE_WITHIN = 64
 
 
-def minimum_budget(log_n):
-    return (1 << log_n) // 16 + LONGEST_LATENCY + BUDGET_MARGIN
+def minimum_budget(log_n, load_limbs):
+    n = 1 << log_n
+    store_words = n + STORE_WORDS_OPEN
+    load_words = min(load_limbs * (n + TRAILER_WORDS), LOAD_WORDS_IN_FLIGHT)
+    return max(store_words, load_words) // 16 + LONGEST_LATENCY + BUDGET_MARGIN
 
 
 def chain_job(queue, src, dst, k, limb_sync=True, **kwargs):
@@ -208,12 +213,12 @@ def build(variant, seed):
         small_src = case.limbs(12, mods[:4])
         small_dst = case.out_limbs(12, mods[:4])
         small = other.job(log_n=12, region_slots=4, window=Case.window_of(small_dst),
-                          wdog_budget=minimum_budget(12))
+                          wdog_budget=minimum_budget(12, 4))
         load = small.load(small_src, slot=0)
         small.store(small_dst, slot=0, producer=load, sync_whole=True)
         case.program = beside_program(src, 1)
         case.timeout = 400_000
-        case.notes.append("STORE job budget %d cycles" % minimum_budget(12))
+        case.notes.append("LOAD and STORE job budget %d cycles" % minimum_budget(12, 4))
 
     elif variant.startswith("rule"):
         validation(case, variant)

@@ -18,6 +18,8 @@ LARGEST_Q_2_17 = 0xFFF00001
 PROBE_AUT = 0
 PROBE_BCU = 1
 NO_WATCH = 0xFF
+# force site of the conversion probe that both passes of a step load
+SITE_OPERAND = 1
 ABORT_BOUND = 64
 # cycles past the scaling pass before the accumulator lanes run
 SETUP_MARGIN = 200
@@ -156,7 +158,7 @@ def lane_program(src, cycles, delay):
     return program
 
 
-def both_busy_program(src, dst_ranges, forced, delay):
+def both_busy_program(src, dst_ranges, forced):
     """Both units run steps of the job when one of them is forced; the job's
     memory traffic and both units' scratchpad requests must stop within the
     bound."""
@@ -169,9 +171,15 @@ def both_busy_program(src, dst_ranges, forced, delay):
         emit.doorbells(script, case)
         script.add("wait_r", src.limb_addr(src.count - 1) + 4 * src.n)
         script.add("unit_wait", PROBE_BCU)
-        script.add("idle", delay)
         script.add("unit_wait", PROBE_AUT)
-        script.add("unit_force", forced, 40, 0)
+        if forced == PROBE_BCU:
+            # Every granted conversion beat loads the lane operand, in the
+            # scaling pass as in the accumulation pass, so the force starts
+            # at a conversion read with the automorphism unit running.
+            script.add("unit_wait", PROBE_BCU)
+            script.add("unit_force", forced, 40, 0, SITE_OPERAND)
+        else:
+            script.add("unit_force", forced, 40, 0)
         script.add("cpl")
         script.add("abort_check", 0)
         script.add("unit_abort_check", ABORT_BOUND)
@@ -332,9 +340,8 @@ def build(variant, seed):
         unit = spec.UNIT_AUT if forced == PROBE_AUT else spec.UNIT_BCU
         # the step and limb that the force hits depend on timing
         job.forced_abort = Abort(spec.CAUSE_RESIDUE, None, None, unit=unit)
-        delay = 0 if forced == PROBE_AUT else scaling_cycles(sources) + SETUP_MARGIN
         case.program = both_busy_program(src, [(dst.addr, dst.end), (permuted.addr, permuted.end)],
-                                         forced, delay)
+                                         forced)
         case.timeout = 400_000
 
     elif variant.startswith("rule"):

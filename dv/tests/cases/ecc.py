@@ -16,6 +16,15 @@ TWO_BITS = (1 << 9) | (1 << 22)
 SEED_MOD = 5
 SEED_WORD = 19
 
+# modulus whose table entry goes bad
+BAD_MOD = 3
+
+# scrubbed word in the last page, which no job of these cases reaches, and a
+# forced scrub read every 16 cycles
+SCRUB_PAGE = 63
+SCRUB_WORD = 1234
+SCRUB_INTERVAL = 16
+
 
 def ntt_job(queue, src, dst, log_n=12):
     count = src.count
@@ -62,6 +71,33 @@ def seed_program(retried_burst):
     return program
 
 
+def mod_program(script, case, out):
+    """The q word of the entry goes bad before the first job runs and is
+    written again by software once that job has retired, before the second
+    job is rung."""
+    emit.setup(script, case)
+    script.add("mod_flip", BAD_MOD, TWO_BITS)
+    script.add("doorbell", 0, 1, 0)
+    script.poll(spec.queue_reg(0, spec.Q_CR_TAIL), 1, 0xFFFF)
+    script.wr(spec.mod_reg(BAD_MOD, spec.MOD_Q), case.moduli[BAD_MOD].q)
+    script.add("doorbell", 0, 2, 1)
+    emit.finish(script, case, out)
+
+
+def scrub_program(script, case, out):
+    """Scrubbing runs from before the job until the first fault record is
+    seen. A whole scrub pass takes at least one cycle per row, far longer than
+    the poll, so the word is reported exactly once."""
+    emit.setup(script, case)
+    script.add("spad_flip", SCRUB_PAGE, SCRUB_WORD, TWO_BITS)
+    script.wr(spec.REG_SCRUB_INTERVAL, SCRUB_INTERVAL)
+    script.wr(spec.REG_CTRL, 1)
+    emit.doorbells(script, case)
+    script.add("pollge", spec.REG_FAULT_COUNT, 1, 0x3F)
+    script.wr(spec.REG_CTRL, 0)
+    emit.finish(script, case, out)
+
+
 def build(variant, seed):
     case = Case("ecc:%s" % variant, seed)
     for index, q in enumerate(ntt_primes(12, 8)):
@@ -91,6 +127,20 @@ def build(variant, seed):
         ntt_job(other, case.limbs(12, [SEED_MOD]), case.out_limbs(12, [SEED_MOD]))
         case.seed_faults = {SEED_MOD}
         case.program = seed_program(dst.addr)
+
+    elif variant == "mod_double":
+        # a double error in a modulus-table entry fails every attempt of the job
+        # that uses it, and the next job runs once software wrote the entry again
+        bad = ntt_job(queue, case.limbs(12, [BAD_MOD]), case.out_limbs(12, [BAD_MOD]))
+        bad.bad_moduli = {BAD_MOD}
+        ntt_job(queue, case.limbs(12, [BAD_MOD]), case.out_limbs(12, [BAD_MOD]))
+        case.program = mod_program
+
+    elif variant == "scrub_double":
+        # a double error that only the scrubber reads, beside a job
+        ntt_job(queue, case.limbs(12, [0, 1]), case.out_limbs(12, [0, 1]))
+        case.scrub_faults = [(SCRUB_PAGE, SCRUB_WORD)]
+        case.program = scrub_program
 
     else:
         raise ValueError("unknown variant %s" % variant)

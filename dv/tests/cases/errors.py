@@ -3,10 +3,14 @@
 # =============================================================================
 
 from vzmodel import Case
+from vzmodel import aut
 from vzmodel import emit
 from vzmodel import spec
 from vzmodel.arith import Quad, ntt_primes, trailer_words
 from vzmodel.engine import Abort
+
+# cycles the transform result sum is held at zero, within one last pass at 2^12
+SUM_FORCE_CYCLES = 8
 
 
 def ntt_job(queue, src, dst, log_n=12, **kwargs):
@@ -269,6 +273,28 @@ def build(variant, seed):
         other.store(kept_out, slot=0, producer=step, sync_whole=True)
         case.program = neighbour_program(src)
 
+    elif variant == "ntt_sum":
+        # the sum of some result rows of the first attempt's forward transform is
+        # lost on its way to the sum check; the retry is clean
+        job = ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        job.forced_abort = Abort(spec.CAUSE_NTT_SUM, 1, 0, unit=spec.UNIT_NTT)
+        job.forced_attempts = 1
+        case.program = force_program("sum_force", SUM_FORCE_CYCLES)
+
+    elif variant == "aut_sum":
+        # one result row of the first attempt's automorphism is dropped from the
+        # output buffer; the retry is clean
+        src = case.limbs(12, [2])
+        dst = case.out_limbs(12, [2])
+        job = queue.job(log_n=12, region_slots=2, window=Case.window_of(dst))
+        load = job.load(src, slot=0)
+        k = int(case.rng.integers(1, 1 << 12)) * 2 + 1
+        step = aut.add(job, 1, 2, 0, 1, k, producer=load)
+        job.store(dst, slot=1, producer=step)
+        job.forced_abort = Abort(spec.CAUSE_AUT_SUM, 1, 0, unit=spec.UNIT_AUT)
+        job.forced_attempts = 1
+        case.program = force_program("aut_drop", 1)
+
     elif variant == "cpl_tail_okay":
         # the first write of the completion record fails and its rewrite is held:
         # the tail stays until the OKAY
@@ -280,6 +306,18 @@ def build(variant, seed):
     else:
         raise ValueError("unknown variant %s" % variant)
     return case
+
+
+def force_program(command, amount):
+    """Host program: the testbench injects the fault while the first attempt runs."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        emit.doorbells(script, case)
+        script.add(command, amount)
+        emit.finish(script, case, out)
+
+    return program
 
 
 def neighbour_program(src):

@@ -16,9 +16,10 @@ TWO_OPERAND = {"add": vmu.add, "sub": vmu.sub, "mul": vmu.mul}
 BUSY_TARGET = 85
 RESET_HOLD = 5
 LANE_FORCE_CYCLES = 30
-# a 2^12 limb at one cycle in eight of the read side, plus memory latency
-# the specification's smallest budget beside a full-side form at 2^12:
-# N/16 + the longest memory latency + 256
+# a 2^12 limb at one cycle in eight of the read side, the longest memory
+# latency and 256 cycles, below the specification's smallest budget beside a
+# read-side form (840 cycles at 2^12, which also covers the bursts the store
+# engine holds open)
 WDOG_BESIDE_COMPUTE = 4096 // 16 + 200 + 256
 
 

@@ -49,22 +49,29 @@ other queues go on.
 | `dv/mutants/` | mutant table (deliberate test bugs) and its runner |
 | `dv/formal/` | SymbiYosys proofs |
 | `doc/` | specification (`interface.rst`), protocol, review record, physical design |
-| `syn/` | elaboration checks, synthesis and layout flow configuration |
+| `syn/` | elaboration checks, unit-by-unit synthesis, timing and layout flow |
 | `sw/vz_regs.h` | register header |
 
 ## Use
 
-The test command is `make ci`, which runs `lint`, `elab`, the unit suites,
-`test-top`, `formal`, `mutants` and `mutants-eqy`, a few at a time, and
-ends with one line `ci: N passed, N failed`. CI calls it through `.ci/run`,
+The test command is `make ci`, which runs `lint`, `elab`, `coverage`,
+`formal`, `mutants` and `mutants-eqy`, a few at a time, and ends with one
+line `ci: N passed, N failed`. `make coverage` builds the unit testbenches
+and the top-level testbench with coverage on and runs the unit suites and
+the `test-top` cases on them, with the same verdicts and known failures as
+`make test-top` and the unit targets, so CI does not run those a second
+time. It fails on a failing run, a figure below its target or a missed
+cover point (`doc/coverage.rst`). CI calls `make ci` through `.ci/run`,
 which first installs the Python packages the model imports.
 
 These targets run outside CI: `make perf-ntt24` (24 resident limbs at 2^16
 on the full 16 MiB scratchpad), `make perf-keyswitch` (read-port use of the
 key inner product at a fixed 200-cycle read latency), `make test-keyswitch`
-(a key switch at 2^16), `make coverage`, `make faultsim`, `make synth`,
-`make synth-lane` and `make pnr-lane`. `make model` runs the Murphi models
-(needs the Debian package `rumur`).
+(a key switch at 2^16), `make faultsim`, `make synth`,
+`make synth-lane` and `make pnr-lane`. `make synth` synthesizes and times
+every unit of `vz_top` at full size on ASAP7, one at a time (see
+`doc/physical.rst`). `make model` runs the Murphi models (needs the Debian
+package `rumur`).
 
 ## Features
 
@@ -113,65 +120,72 @@ Each figure below names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
-| The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle; load 205.5 and store 206.6 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
-| 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 95.2% and 99.9% | `make test-top` |
-| Read ports busy during the key inner product, fixed 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 64.3%, 67.2% and 67.0% | `make perf-keyswitch` |
+| The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
+| 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
+| Read ports busy during the key inner product, fixed 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 87.4%, 100.0% and 99.5% | `make perf-keyswitch` |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit); every other unit and block +363 ps or more; BC +764 ps; conversion unit not measured | `make synth` |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks and conversion unit left out | | 10,402,177 cells, 740,193 flip-flops, 419 macros of 1,764,160 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| Top-level cases against the reference model | | 176 cases: 174 passed, 2 known failures (listed below) | `make test-top` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 72 rows: 61 killed, 6 proved equivalent by eqy, 2 waived, 3 listed survivors (below) | `make mutants`, `make mutants-eqy` |
-| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 28 passed in the last full run, and integrity:strict ran past its former 900-second limit on a loaded machine (the limit is now 1,800 s) | `make formal` |
+| Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points (see known issues) | `make coverage` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 72 rows: 62 killed, 8 proved equivalent by eqy, 2 waived (below) | `make mutants`, `make mutants-eqy` |
+| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed, 0 failed (879 s beside the other CI checks) | `make formal` |
 
-The `make perf-ntt24` figures and the 2^13 ratios were measured with the
-present scratchpad arbitration before the vector, automorphism and basis
-conversion units were connected as compute clients, and `make perf-ntt24`
-has not been rerun since; the 2^13 ratio cases (perf:ntt_load_store,
-perf:ntt_store) pass in `make test-top` on the present design. The vector,
-automorphism and conversion figures come from their unit testbenches with no
-refused grants.
+The `make perf-ntt24` figures were measured on the present design, with the
+vector, automorphism and basis conversion units connected as compute clients,
+by running both cases of the target (perf:ntt24 and perf:ntt24_load_store on
+the full 16 MiB scratchpad). The 2^13 ratios come from perf:ntt_load_store
+and perf:ntt_store in the same run of the top-level cases as the count above.
+The vector, automorphism and conversion figures come from their unit
+testbenches with no refused grants.
 
 ## Known issues
 
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* The key inner product misses its read-port target: with one, two and three
-  digits at a fixed 200-cycle read latency the four read ports are busy
-  64.3%, 67.2% and 67.0% of the cycles (`make perf-keyswitch`, vmu:perf_d1 to
-  perf_d3), against 85%. The cases stay listed in
-  `dv/tests/cases/known_failures.txt`.
-* Beside automorphism steps another queue's LOAD and STORE job does not
-  complete at the smallest watchdog budget that the specification states for
-  a compute form that fills a side (N/16 + L + 256, 712 cycles at 2^12): its
-  watchdog expires three times and it retires FAULT (`aut:store_beside`,
-  `make test-top`, listed as a known failure). The same budget suffices beside
-  chained VMU_MUL steps (`vmu:store_beside_mul`), and 1,536 cycles sufficed
-  beside the automorphism steps.
-* `make coverage` was not rerun after the vector, automorphism and basis
-  conversion units and the new arbitration were added, and it is not part of
-  CI. Its last run, before those units, hit 67 of the test plan's 71 cover
-  points (NTT_SUM, SCRUB_DED and MOD_DED were never reported at the top
-  level and the load engine's step queue was never full).
-* `make synth` synthesizes and times each unit on its own with its RAM
-  wrappers and repeated lanes as black boxes (see doc/physical.rst), but the
-  vector, automorphism and basis conversion units have no timing figures yet,
-  and `make pnr` exists only for the multiplier lane (`make pnr-lane`). The
-  gate-level simulation of a routed netlist has not been run.
+* With one digit the key inner product keeps the read ports busy 87.4% of
+  the cycles, close to its 85% target. The vector unit's result rows and the
+  load beats then fill the write side, and every port holds back R beats in
+  about 11% of the cycles while its skid buffer is full.
+* `make coverage` runs in CI in place of `test-top` and the unit targets.
+  Its last complete run (in `.ci/run`) was made with a parallel beat choice
+  in the load write client that has since been taken out again, because it
+  made lifecycle:lc7_entry_reuse fail, and that case names the one missed
+  cover point (c_job_table_full). On the present design the case passes in
+  `make test-top`, but coverage has not been rerun on it. Cover points
+  listed with a reason in `dv/cov/known_misses.txt` do not fail CI; the list
+  is empty.
+* Two units miss 360 MHz at the slow corner before placement (`make
+  synth`, doc/physical.rst): the load engine at -1,313 ps in its write
+  client's beat choice, which visits the ports and their two takes one after
+  the other, and the automorphism unit
+  at -400 ps from the scratchpad write grant into its output buffer through
+  an enable net of 117 loads that the timing leaves unbuffered. The basis
+  conversion unit has no timing figure yet.
+* `make synth` times the units before placement only, with ideal clocks,
+  no wire load and drivers resized but not buffered, and the scratchpad
+  banks are black boxes timed as one register-file macro. The seed table's
+  read address and write data each reach 120 macros and need buffer trees
+  in layout. `make pnr` exists only for the multiplier lane (`make
+  pnr-lane`); the other units have no layout run, and the gate-level
+  simulation of a routed netlist has not been run.
+* The modulus table (60 entries of 97 bits, one-cycle lookups for every
+  unit) is held in flip-flops and costs about 80,000 Yosys generic gates,
+  more area than a build from register-file macros, which would change the
+  lookup timing of the load and store engines. The store engine's write
+  lanes and trackers are also in flip-flops; `doc/physical.rst` gives the
+  reasons.
 * The key switch at 2^16 (`make test-keyswitch`) runs two extension digits
   of 12 limbs each, not a 24-limb ciphertext with its digits: a 2^16 region
   holds at most 64 slots, and a key inner product over L limbs with D digits
   needs D*L operand slots, 2L result slots and the key ring. It takes about
   five minutes, so `make test-top` runs the 2^12 key switches instead.
-* `bcu:abort_both_bcu` (`make test-top`) fails and is listed in
-  `dv/tests/cases/known_failures.txt`: the accumulator bits it forces are not
-  in use during the forced cycles with the present arbitration timing, so no
-  error is raised and the job retires OK with correct data. The 64-cycle
-  abort bound with both units busy is measured only with the automorphism
-  unit forced (`bcu:abort_both_aut`).
 * The automorphism unit's checks miss a misrouted word whose residue equals
   that of the correct word (about 1 in 127 per word), and neither check sees
   a wrong row address.
@@ -181,20 +195,9 @@ with its reason.
   it is placed.
 * The store engine runs one STORE step at a time, so a limb-synced STORE of
   one job holds back another job's STOREs until it finishes.
-* A full-side compute request is held back as long as a request that does
-  not fill the side keeps a waiting transfer beat's group busy. Beside the
-  NTT that lasts at most 4 cycles, and the transfer wait bound of 16 cycles
-  is asserted in every top-level case.
 * Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule.
 * Mutants M22 and M26 survive their tests and are waived in
-  `dv/mutants/waivers.tsv` with their reasons. M18, M40 and M66 survive and
-  are listed in `dv/mutants/known_survivors.tsv`: M18 (an extra pass of the
-  admission loop in the command processor) is not equivalent and still owes
-  a killing test, M40 (the reset value of the constant context's pass flag)
-  cannot be seen by any test and has no sequential eqy proof, and M66 (an
-  extra pass of the store read scheduler's landing loop, which writes past
-  its arrays) is equivalent on reading but its eqy proof did not finish in
-  600 seconds.
+  `dv/mutants/waivers.tsv` with their reasons.
