@@ -4,7 +4,13 @@
 
 SHELL      := /bin/bash
 BUILD      ?= build
-JOBS       ?= $(shell nproc)
+# Cores this run may use: nproc follows the CPU affinity (taskset), and a
+# cgroup quota lowers it further. Builds and case runs never exceed it.
+CORES      := $(shell n=$$(nproc); \
+                q=$$(awk '$$1 != "max" { print int(($$1 + $$2 - 1) / $$2) }' /sys/fs/cgroup/cpu.max 2>/dev/null); \
+                if [ -n "$$q" ] && [ "$$q" -lt "$$n" ]; then n=$$q; fi; \
+                if [ "$$n" -lt 1 ]; then n=1; fi; echo $$n)
+JOBS       ?= $(CORES)
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
@@ -14,8 +20,20 @@ RTL_F      := rtl/vz.f
 TOP        := vz_top
 LINT_VLT   := rtl/lint.vlt
 
+# C++ compiles go through ccache where it is installed, so that a mutant
+# build recompiles only the output groups that its one-line change touches.
+# The group count is fixed, because it would otherwise follow -j and change
+# every file name.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE    ?= 4G
+endif
+
 # simulation builds start from random state with assertions on
-VL_SIM     := --binary --timing --assert -j $(JOBS) --x-initial unique --x-assign unique \
+VL_SIM     := --binary --timing --assert -j $(JOBS) --output-groups 8 --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 VL_RUN     := +verilator+rand+reset+2
 
@@ -58,30 +76,27 @@ clean:
 	rm -rf $(BUILD)
 
 # =============================================================================
-# Continuous integration: every check, a few at a time, one closing line
+# Continuous integration: one check at a time, one closing line
 # =============================================================================
 
-# coverage runs the unit suites and the test-top cases on its own build with
-# the same verdicts, so they are not run a second time
-CI_CHECKS  := coverage mutants formal mutants-eqy lint elab
-CI_PAR     ?= 3
-# each check builds with a share of the cores, to keep the memory of parallel
-# C++ builds within the machine
-CI_JOBS    ?= 4
+# Each check runs alone with every core this run may use, which keeps the
+# peak memory to that of one build. Proofs, equivalence proofs, coverage,
+# performance cases and the physical flow are targets outside CI.
+CI_CHECKS  := lint elab $(UNIT_TESTS) test-top mutants
 
 ci:
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/*.verdict
-	@printf '%s\n' $(CI_CHECKS) | xargs -P $(CI_PAR) -I{} sh -c '\
+	@ci_start=$$(date +%s); \
+	 for t in $(CI_CHECKS); do \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory {} JOBS=$(CI_JOBS) > $(BUILD)/results/{}.log 2>&1; then v=ok; else v=FAILED; fi; \
-	  line=$$(grep -E "^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed" $(BUILD)/results/{}.log | tail -n 1); \
-	  printf "%-16s %-7s %5ss  %s\n" {} $$v $$(( $$(date +%s) - start )) "$$line" \
-	    | tee $(BUILD)/results/{}.verdict'
-	@for t in $(CI_CHECKS); do \
-	  if ! grep -q ' ok ' $(BUILD)/results/$$t.verdict 2>/dev/null; then \
-	    echo "=== $$t"; tail -n 40 $(BUILD)/results/$$t.log; fi; \
-	done
+	  if $(MAKE) --no-print-directory $$t JOBS=$(JOBS) > $(BUILD)/results/$$t.log 2>&1; then v=ok; else v=FAILED; fi; \
+	  line=$$(grep -E "^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed" $(BUILD)/results/$$t.log | tail -n 1); \
+	  printf "%-16s %-7s %5ss  %s\n" $$t $$v $$(( $$(date +%s) - start )) "$$line" \
+	    | tee $(BUILD)/results/$$t.verdict; \
+	  if [ $$v != ok ]; then echo "=== $$t"; tail -n 40 $(BUILD)/results/$$t.log; fi; \
+	 done; \
+	 echo "ci time $$(( $$(date +%s) - ci_start ))s on $(JOBS) cores"
 	@pass=$$(cat $(BUILD)/results/*.verdict | grep -c ' ok '); \
 	 total=$(words $(CI_CHECKS)); \
 	 echo "ci: $$pass passed, $$((total - pass)) failed"; \

@@ -4,7 +4,7 @@
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS := $(shell cat dv/mutants/enabled.txt 2>/dev/null)
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(JOBS)
 
 .PHONY: mutants
 

@@ -38,7 +38,11 @@ then
 fi
 
 # run the named test on the copy; the testbench decides, not the clock
-timeout 2400 make -C "$work/src" --no-print-directory "$test" BUILD="$work/build" JOBS=2 > "$work/log" 2>&1
+# one core per row; the rows share the tree's compiler cache, so a row
+# recompiles only what its change touches
+export CCACHE_DIR="${CCACHE_DIR:-$root/build/ccache}"
+timeout 2400 make -C "$work/src" --no-print-directory "$test" BUILD="$work/build" \
+  JOBS="${MUTANT_BUILD_JOBS:-1}" > "$work/log" 2>&1
 status=$?
 if [ $status -eq 0 ]; then
   verdict=survived
@@ -49,4 +53,6 @@ elif grep -qE '[0-9]+ passed, [1-9][0-9]* failed|Assertion failed|watchdog|\$fat
 else
   verdict=build-error
 fi
+# the log stays, the copy and its build go
+rm -rf "$work/src" "$work/build"
 echo "$id $unit $verdict"
