@@ -52,26 +52,26 @@ The merged data, an lcov file and annotated sources are left in
 ``build/cov/`` (``merged.dat``, ``coverage.info``, ``annotate/``), and every
 missed line and branch is listed in ``build/cov/uncovered.txt``.
 
-Use in CI
-=========
+Running
+=======
 
-``make ci`` runs ``coverage`` in place of ``test-top`` and the unit
-targets. The coverage build of every testbench runs the same stimulus with
-the same assertions, and the target checks the following, each of which
-fails CI:
+``make coverage`` runs outside CI, because its builds with coverage take
+longer than CI allows on a two-core machine. The coverage build of every
+testbench runs the same stimulus with the same assertions as ``make
+test-top`` and the unit targets, and the target fails on any of the
+following:
 
-* every unit run passes, as its ``test-<unit>`` target requires;
-* the case report of ``test-top`` on the coverage runs ends with no failed
-  case, known failures set apart as in ``make test-top``;
-* lines and branches reach 90% each, and a figure that cannot be computed
-  (no data, a data file that does not parse, a crash of the report) fails;
-* every exclusion has a reason and still matches code;
-* every cover point of the test plan is hit by the test named for it,
+* a unit run that fails, as its ``test-<unit>`` target would;
+* a failed case in the case report of ``test-top`` on the coverage runs,
+  known failures set apart as in ``make test-top``;
+* lines or branches below 90%, or a figure that cannot be computed (no data,
+  a data file that does not parse, a crash of the report);
+* an exclusion without a reason or one that no longer matches code;
+* a cover point of the test plan that the test named for it does not hit,
   except the points listed with a reason in ``dv/cov/known_misses.txt``,
-  which are reported as known misses and do not fail the check.
+  which are reported as known misses.
 
-The closing line is ``coverage: N passed, N failed``, which CI takes as
-the check's verdict.
+The closing line is ``coverage: N passed, N failed``.
 
 Line and branch coverage
 ========================

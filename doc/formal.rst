@@ -365,11 +365,11 @@ not run.
 Running
 =======
 
-``make formal`` runs every proof task and then every simulation, prints one
-line per check and closes with ``formal: N passed, N failed``. It exits
-non-zero if any task fails, is undecided, errors or runs past
-``FORMAL_LIMIT`` (1,800 s), or if any simulation fails. SymbiYosys work
-folders are ``build/formal/<name>_<task>``, logs are in
-``build/formal/logs`` and simulation builds in ``build/formal/sim``. A full
-run took 11 minutes on a shared, loaded machine, most of it in the store
-port's fence proof.
+``make formal`` runs outside CI. It runs every proof task and then every
+simulation, prints one line per check and closes with ``formal: N passed, N
+failed``. It exits non-zero if any task fails, is undecided, errors or runs
+past ``FORMAL_LIMIT``, or if any simulation fails. The limit is 1,800 s per
+proof task. SymbiYosys work folders are ``build/formal/<name>_<task>``, logs
+are in ``build/formal/logs`` and simulation builds in ``build/formal/sim``.
+A full run took 11 minutes on a shared, loaded machine, most of it in the
+store port's fence proof.
