@@ -21,7 +21,7 @@ VL_RUN     := +verilator+rand+reset+2
 
 # unit and top-level suites run by make test
 UNIT_TESTS := test-common test-modmul test-spad test-ntt test-cmd test-load test-store test-integrity \
-              test-vmu test-aut test-bcu
+              test-vmu test-aut test-bcu test-regs
 TOP_TESTS  := test-top
 
 .PHONY: all ci lint lint-verilator lint-slang elab test model mutants synth pnr clean
@@ -63,7 +63,7 @@ clean:
 
 # coverage runs the unit suites and the test-top cases on its own build with
 # the same verdicts, so they are not run a second time
-CI_CHECKS  := coverage mutants formal mutants-eqy lint elab
+CI_CHECKS  := coverage mutants formal mutants-eqy lint elab test-regs
 CI_PAR     ?= 3
 # each check builds with a share of the cores, to keep the memory of parallel
 # C++ builds within the machine

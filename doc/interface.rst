@@ -265,55 +265,68 @@ Queue q (0 to 15) has a block of registers at 0x100 + 0x40*q, listed below.
    * - Offset
      - Name
      - Access
+     - Reset
      - Fields
    * - +0x00
      - DR_BASE_LO
      - RW
-     - descriptor ring base bits [31:10], bits [9:0] read zero
+     - 0x0
+     - [31:10] descriptor ring base bits [31:10], bits [9:0] read zero
    * - +0x04
      - DR_BASE_HI
      - RW
+     - 0x0
      - [15:0] descriptor ring base bits [47:32]
    * - +0x08
      - DR_SIZE_LOG
      - RW
+     - 0x0
      - [3:0] ring of 2^v entries, a write also clears DR_HEAD, DR_TAIL and
        the fetch pointer
    * - +0x0C
      - DR_HEAD
      - RO
+     - 0x0
      - [15:0] index of the oldest descriptor not yet retired
    * - +0x10
      - DR_TAIL
      - RW
+     - 0x0
      - [15:0] index one past the newest descriptor (doorbell)
    * - +0x14
      - CR_BASE_LO
      - RW
-     - completion ring base bits [31:6], bits [5:0] read zero
+     - 0x0
+     - [31:6] completion ring base bits [31:6], bits [5:0] read zero
    * - +0x18
      - CR_BASE_HI
      - RW
+     - 0x0
      - [15:0] completion ring base bits [47:32]
    * - +0x1C
      - CR_SIZE_LOG
      - RW
+     - 0x0
      - [3:0] ring of 2^v entries, a write also clears CR_HEAD and CR_TAIL
    * - +0x20
      - CR_HEAD
      - RW
+     - 0x0
      - [15:0] index of the next record software will read
    * - +0x24
      - CR_TAIL
      - RO
+     - 0x0
      - [15:0] index one past the newest record written
    * - +0x28
      - Q_CTRL
      - RW
+     - 0x0
      - [0] ENABLE, [1] CLEAR_STOP (write one, reads zero)
    * - +0x2C
      - Q_STATUS
      - RO
+     - 0x0
      - [0] STOPPED, [15:8] stop cause, [20:16] jobs of the queue in the table
 
 Ring indices are 16-bit counters that wrap at 2^16. Entry ``i`` of a ring of
@@ -337,22 +350,27 @@ with SECDED check bits.
    * - Offset
      - Name
      - Access
+     - Reset
      - Fields
    * - +0x0
      - MOD_Q
      - RW
+     - undefined
      - modulus q, odd, 2^16 < q < 2^32
    * - +0x4
      - MOD_MU_LO
      - RW
+     - undefined
      - Barrett constant mu = floor(2^(2k) / q), bits [31:0]
    * - +0x8
      - MOD_MU_HI
      - RW
+     - undefined
      - [0] mu bit 32
    * - +0xC
      - MOD_CFG
      - RW
+     - VALID 0, other fields undefined
      - [5:0] K (bit length of q), [12:8] MAX_LOG_N (largest log N for which
        q = 1 mod 2N), [16] VALID
 

@@ -6,6 +6,17 @@
 #define VZ_REGS_H
 
 /* ---------------------------------------------------------------------------
+ * Access types
+ * --------------------------------------------------------------------------- */
+
+/* one bit per type, so a register with two types carries both */
+#define VZ_ACCESS_RO            (1u << 0)
+#define VZ_ACCESS_RW            (1u << 1)
+#define VZ_ACCESS_W1C           (1u << 2)
+#define VZ_ACCESS_WO            (1u << 3)
+#define VZ_ACCESS_WC            (1u << 4)
+
+/* ---------------------------------------------------------------------------
  * Global registers
  * --------------------------------------------------------------------------- */
 
@@ -30,8 +41,72 @@
 #define VZ_SEED_ADDR            0x060u
 #define VZ_SEED_DATA            0x064u
 
-#define VZ_ID_VALUE             0x565A0001u
+/* access types */
+#define VZ_ID_ACCESS                 VZ_ACCESS_RO
+#define VZ_CTRL_ACCESS               VZ_ACCESS_RW
+#define VZ_STATUS_ACCESS             VZ_ACCESS_RO
+#define VZ_RETRY_LIMIT_ACCESS        VZ_ACCESS_RW
+#define VZ_WDOG_DEFAULT_ACCESS       VZ_ACCESS_RW
+#define VZ_DRAIN_TIMEOUT_ACCESS      VZ_ACCESS_RW
+#define VZ_STARVE_LIMIT_ACCESS       VZ_ACCESS_RW
+#define VZ_SCRUB_INTERVAL_ACCESS     VZ_ACCESS_RW
+#define VZ_IRQ_STATUS_ACCESS         VZ_ACCESS_W1C
+#define VZ_IRQ_ENABLE_ACCESS         VZ_ACCESS_RW
+#define VZ_QUEUE_FAILED_ACCESS       VZ_ACCESS_W1C
+#define VZ_ECC_CORR_ACCESS           (VZ_ACCESS_RO | VZ_ACCESS_WC)
+#define VZ_ECC_UNCORR_ACCESS         (VZ_ACCESS_RO | VZ_ACCESS_WC)
+#define VZ_JOB_ERR_ACCESS            (VZ_ACCESS_RO | VZ_ACCESS_WC)
+#define VZ_RETRIES_ACCESS            (VZ_ACCESS_RO | VZ_ACCESS_WC)
+#define VZ_FAULT_COUNT_ACCESS        VZ_ACCESS_RO
+#define VZ_FAULT_POP_ACCESS          VZ_ACCESS_WO
+#define VZ_FAULT_REC_ACCESS          VZ_ACCESS_RO
+#define VZ_SEED_ADDR_ACCESS          VZ_ACCESS_RW
+#define VZ_SEED_DATA_ACCESS          VZ_ACCESS_WO
 
+/* reset values, none for the write-only registers */
+#define VZ_ID_VALUE                  0x565A0001u
+#define VZ_ID_RESET                  VZ_ID_VALUE
+#define VZ_CTRL_RESET                0x0u
+#define VZ_STATUS_RESET              0x0u
+#define VZ_RETRY_LIMIT_RESET         0x2u
+#define VZ_WDOG_DEFAULT_RESET        0x00100000u
+#define VZ_DRAIN_TIMEOUT_RESET       0x00010000u
+#define VZ_STARVE_LIMIT_RESET        0x00100000u
+#define VZ_SCRUB_INTERVAL_RESET      0x1000u
+#define VZ_IRQ_STATUS_RESET          0x0u
+#define VZ_IRQ_ENABLE_RESET          0x0u
+#define VZ_QUEUE_FAILED_RESET        0x0u
+#define VZ_ECC_CORR_RESET            0x0u
+#define VZ_ECC_UNCORR_RESET          0x0u
+#define VZ_JOB_ERR_RESET             0x0u
+#define VZ_RETRIES_RESET             0x0u
+#define VZ_FAULT_COUNT_RESET         0x0u
+#define VZ_FAULT_REC_RESET           0x0u
+#define VZ_SEED_ADDR_RESET           0x0u
+
+/* defined bits */
+#define VZ_ID_MASK                   0xFFFFFFFFu
+#define VZ_CTRL_MASK                 0x00000001u
+#define VZ_STATUS_MASK               0x003F3F03u
+#define VZ_RETRY_LIMIT_MASK          0x0000000Fu
+#define VZ_WDOG_DEFAULT_MASK         0xFFFFFFFFu
+#define VZ_DRAIN_TIMEOUT_MASK        0xFFFFFFFFu
+#define VZ_STARVE_LIMIT_MASK         0xFFFFFFFFu
+#define VZ_SCRUB_INTERVAL_MASK       0x00FFFFFFu
+#define VZ_IRQ_STATUS_MASK           0x0003FFFFu
+#define VZ_IRQ_ENABLE_MASK           0x0003FFFFu
+#define VZ_QUEUE_FAILED_MASK         0x0000FFFFu
+#define VZ_ECC_CORR_MASK             0xFFFFFFFFu
+#define VZ_ECC_UNCORR_MASK           0xFFFFFFFFu
+#define VZ_JOB_ERR_MASK              0xFFFFFFFFu
+#define VZ_RETRIES_MASK              0xFFFFFFFFu
+#define VZ_FAULT_COUNT_MASK          0xFFFF003Fu
+#define VZ_FAULT_POP_MASK            0xFFFFFFFFu
+#define VZ_FAULT_REC_MASK            0xFFFFFFFFu
+#define VZ_SEED_ADDR_MASK            0x00003FFFu
+#define VZ_SEED_DATA_MASK            0xFFFFFFFFu
+
+/* fields */
 #define VZ_CTRL_SCRUB_EN        (1u << 0)
 #define VZ_STATUS_CLEAR_DONE    (1u << 0)
 #define VZ_STATUS_IDLE          (1u << 1)
@@ -62,6 +137,49 @@
 #define VZ_Q_CTRL(q)            (VZ_QUEUE(q) + 0x28u)
 #define VZ_Q_STATUS(q)          (VZ_QUEUE(q) + 0x2Cu)
 
+/* access types */
+#define VZ_DR_BASE_LO_ACCESS         VZ_ACCESS_RW
+#define VZ_DR_BASE_HI_ACCESS         VZ_ACCESS_RW
+#define VZ_DR_SIZE_LOG_ACCESS        VZ_ACCESS_RW
+#define VZ_DR_HEAD_ACCESS            VZ_ACCESS_RO
+#define VZ_DR_TAIL_ACCESS            VZ_ACCESS_RW
+#define VZ_CR_BASE_LO_ACCESS         VZ_ACCESS_RW
+#define VZ_CR_BASE_HI_ACCESS         VZ_ACCESS_RW
+#define VZ_CR_SIZE_LOG_ACCESS        VZ_ACCESS_RW
+#define VZ_CR_HEAD_ACCESS            VZ_ACCESS_RW
+#define VZ_CR_TAIL_ACCESS            VZ_ACCESS_RO
+#define VZ_Q_CTRL_ACCESS             VZ_ACCESS_RW
+#define VZ_Q_STATUS_ACCESS           VZ_ACCESS_RO
+
+/* reset values */
+#define VZ_DR_BASE_LO_RESET          0x0u
+#define VZ_DR_BASE_HI_RESET          0x0u
+#define VZ_DR_SIZE_LOG_RESET         0x0u
+#define VZ_DR_HEAD_RESET             0x0u
+#define VZ_DR_TAIL_RESET             0x0u
+#define VZ_CR_BASE_LO_RESET          0x0u
+#define VZ_CR_BASE_HI_RESET          0x0u
+#define VZ_CR_SIZE_LOG_RESET         0x0u
+#define VZ_CR_HEAD_RESET             0x0u
+#define VZ_CR_TAIL_RESET             0x0u
+#define VZ_Q_CTRL_RESET              0x0u
+#define VZ_Q_STATUS_RESET            0x0u
+
+/* defined bits */
+#define VZ_DR_BASE_LO_MASK           0xFFFFFC00u
+#define VZ_DR_BASE_HI_MASK           0x0000FFFFu
+#define VZ_DR_SIZE_LOG_MASK          0x0000000Fu
+#define VZ_DR_HEAD_MASK              0x0000FFFFu
+#define VZ_DR_TAIL_MASK              0x0000FFFFu
+#define VZ_CR_BASE_LO_MASK           0xFFFFFFC0u
+#define VZ_CR_BASE_HI_MASK           0x0000FFFFu
+#define VZ_CR_SIZE_LOG_MASK          0x0000000Fu
+#define VZ_CR_HEAD_MASK              0x0000FFFFu
+#define VZ_CR_TAIL_MASK              0x0000FFFFu
+#define VZ_Q_CTRL_MASK               0x00000003u
+#define VZ_Q_STATUS_MASK             0x001FFF01u
+
+/* fields */
 #define VZ_Q_CTRL_ENABLE        (1u << 0)
 #define VZ_Q_CTRL_CLEAR_STOP    (1u << 1)
 #define VZ_Q_STATUS_STOPPED     (1u << 0)
@@ -78,6 +196,24 @@
 #define VZ_MOD_MU_LO(m)         (VZ_MOD(m) + 0x4u)
 #define VZ_MOD_MU_HI(m)         (VZ_MOD(m) + 0x8u)
 #define VZ_MOD_CFG(m)           (VZ_MOD(m) + 0xCu)
+
+/* access types */
+#define VZ_MOD_Q_ACCESS              VZ_ACCESS_RW
+#define VZ_MOD_MU_LO_ACCESS          VZ_ACCESS_RW
+#define VZ_MOD_MU_HI_ACCESS          VZ_ACCESS_RW
+#define VZ_MOD_CFG_ACCESS            VZ_ACCESS_RW
+
+/* reset values, only VALID is reset and the rest is left to the RAM */
+#define VZ_MOD_CFG_RESET             0x0u
+#define VZ_MOD_CFG_RESET_MASK        VZ_MOD_CFG_VALID
+
+/* defined bits */
+#define VZ_MOD_Q_MASK                0xFFFFFFFFu
+#define VZ_MOD_MU_LO_MASK            0xFFFFFFFFu
+#define VZ_MOD_MU_HI_MASK            0x00000001u
+#define VZ_MOD_CFG_MASK              0x00011F3Fu
+
+/* fields */
 #define VZ_MOD_CFG_K(k)         ((k) & 0x3Fu)
 #define VZ_MOD_CFG_MAX_LOG_N(l) (((l) & 0x1Fu) << 8)
 #define VZ_MOD_CFG_VALID        (1u << 16)
@@ -140,7 +276,8 @@ enum vz_cause {
   VZ_CAUSE_SCRUB_DED     = 19,
   VZ_CAUSE_MOD_DED       = 20,
   VZ_CAUSE_CPL_WRITE     = 21,
-  VZ_CAUSE_DESC_READ     = 22
+  VZ_CAUSE_DESC_READ     = 22,
+  VZ_CAUSE_CONST_DED     = 23
 };
 
 #endif /* VZ_REGS_H */
