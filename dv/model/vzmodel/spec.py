@@ -65,6 +65,27 @@ RESET_VALUES = {
     REG_QUEUE_FAILED:   0x0,
 }
 
+# bits that the datasheet defines, by register
+DEFINED_BITS = {
+    REG_ID:             WORD_MASK,
+    REG_CTRL:           0x0000_0001,
+    REG_STATUS:         0x003F_3F03,
+    REG_RETRY_LIMIT:    0x0000_000F,
+    REG_WDOG_DEFAULT:   WORD_MASK,
+    REG_DRAIN_TIMEOUT:  WORD_MASK,
+    REG_STARVE_LIMIT:   WORD_MASK,
+    REG_SCRUB_INTERVAL: 0x00FF_FFFF,
+    REG_IRQ_STATUS:     0x0003_FFFF,
+    REG_IRQ_ENABLE:     0x0003_FFFF,
+    REG_QUEUE_FAILED:   0x0000_FFFF,
+    REG_ECC_CORR:       WORD_MASK,
+    REG_ECC_UNCORR:     WORD_MASK,
+    REG_JOB_ERR:        WORD_MASK,
+    REG_RETRIES:        WORD_MASK,
+    REG_FAULT_COUNT:    0xFFFF_003F,
+    REG_SEED_ADDR:      0x0000_3FFF,
+}
+
 STATUS_CLEAR_DONE = 1 << 0
 STATUS_IDLE       = 1 << 1
 STATUS_JOBS_MASK  = 0x3F << 8
@@ -92,6 +113,22 @@ Q_CR_TAIL    = 0x24
 Q_CTRL       = 0x28
 Q_STATUS     = 0x2C
 
+# every queue register resets to zero
+Q_DEFINED_BITS = {
+    Q_DR_BASE_LO:  0xFFFF_FC00,
+    Q_DR_BASE_HI:  0x0000_FFFF,
+    Q_DR_SIZE_LOG: 0x0000_000F,
+    Q_DR_HEAD:     0x0000_FFFF,
+    Q_DR_TAIL:     0x0000_FFFF,
+    Q_CR_BASE_LO:  0xFFFF_FFC0,
+    Q_CR_BASE_HI:  0x0000_FFFF,
+    Q_CR_SIZE_LOG: 0x0000_000F,
+    Q_CR_HEAD:     0x0000_FFFF,
+    Q_CR_TAIL:     0x0000_FFFF,
+    Q_CTRL:        0x0000_0003,
+    Q_STATUS:      0x001F_FF01,
+}
+
 Q_CTRL_ENABLE     = 1 << 0
 Q_CTRL_CLEAR_STOP = 1 << 1
 
@@ -113,6 +150,13 @@ MOD_MU_HI = 0x8
 MOD_CFG   = 0xC
 
 MOD_CFG_VALID = 1 << 16
+
+MOD_DEFINED_BITS = {
+    MOD_Q:     WORD_MASK,
+    MOD_MU_LO: WORD_MASK,
+    MOD_MU_HI: 0x0000_0001,
+    MOD_CFG:   0x0001_1F3F,
+}
 
 
 def mod_reg(index, offset):

@@ -1,0 +1,219 @@
+# =============================================================================
+# regs.py : reset values, access types and clearing of every register
+# =============================================================================
+
+from vzmodel import Case
+from vzmodel import emit
+from vzmodel import spec
+from vzmodel.arith import ntt_primes
+
+ALL_ONES = spec.WORD_MASK
+PATTERN  = 0x5A5A_5A5A
+
+RW_GLOBALS = (spec.REG_CTRL, spec.REG_RETRY_LIMIT, spec.REG_WDOG_DEFAULT, spec.REG_DRAIN_TIMEOUT,
+              spec.REG_STARVE_LIMIT, spec.REG_SCRUB_INTERVAL, spec.REG_IRQ_ENABLE,
+              spec.REG_SEED_ADDR)
+COUNTERS = (spec.REG_ECC_CORR, spec.REG_ECC_UNCORR, spec.REG_JOB_ERR, spec.REG_RETRIES)
+FAULT_RECS = tuple(spec.REG_FAULT_REC0 + 4 * word for word in range(5))
+RING_SETUP = (spec.Q_DR_BASE_LO, spec.Q_DR_BASE_HI, spec.Q_DR_SIZE_LOG, spec.Q_CR_BASE_LO,
+              spec.Q_CR_BASE_HI, spec.Q_CR_SIZE_LOG)
+QUEUE_RO = (spec.Q_DR_HEAD, spec.Q_CR_TAIL, spec.Q_STATUS)
+
+
+def reset_value(addr):
+    return spec.RESET_VALUES.get(addr, 0)
+
+
+# -----------------------------------------------------------------------------
+# Programs
+# -----------------------------------------------------------------------------
+
+def reset_program(script, case, out):
+    # the first access starts in the first cycle after the internal reset
+    script.rd(spec.REG_ID, spec.ID_VALUE)
+
+    # the clear sweep has not finished; IDLE is left out, because the reset
+    # value and the field description of STATUS disagree on it
+    script.rd(spec.REG_STATUS, 0, spec.DEFINED_BITS[spec.REG_STATUS] & ~spec.STATUS_IDLE)
+
+    # global registers
+    for addr, bits in sorted(spec.DEFINED_BITS.items()):
+        if addr != spec.REG_STATUS:
+            script.rd(addr, reset_value(addr), bits)
+    for addr in FAULT_RECS:
+        script.rd(addr, 0)
+
+    # every queue and every modulus
+    for queue in range(spec.NUM_QUEUES):
+        for offset, bits in sorted(spec.Q_DEFINED_BITS.items()):
+            script.rd(spec.queue_reg(queue, offset), 0, bits)
+    for index in range(spec.NUM_MODULI):
+        script.rd(spec.mod_reg(index, spec.MOD_CFG), 0, spec.MOD_CFG_VALID)
+
+    emit.standard_program(script, case, out)
+
+
+def access_program(script, case, out):
+    script.poll(spec.REG_STATUS, spec.STATUS_CLEAR_DONE, spec.STATUS_CLEAR_DONE)
+
+    # read-write globals keep exactly their defined bits
+    for addr in RW_GLOBALS:
+        bits = spec.DEFINED_BITS[addr]
+        for value in (ALL_ONES, PATTERN, 0):
+            script.wr(addr, value)
+            script.rd(addr, value & bits, bits)
+        script.wr(addr, reset_value(addr))
+
+    # read-only globals refuse writes and keep their value
+    for addr in (spec.REG_ID, spec.REG_STATUS, spec.REG_FAULT_COUNT) + FAULT_RECS:
+        script.add("wre", addr, ALL_ONES)
+    script.rd(spec.REG_ID, spec.ID_VALUE)
+    script.rd(spec.REG_STATUS, spec.STATUS_CLEAR_DONE | spec.STATUS_IDLE, 0x3F3F03)
+    script.rd(spec.REG_FAULT_COUNT, 0)
+    for addr in FAULT_RECS:
+        script.rd(addr, 0)
+
+    # clearing registers take writes and never set a bit
+    for addr in COUNTERS:
+        script.wr(addr, ALL_ONES)
+        script.rd(addr, 0)
+    script.wr(spec.REG_IRQ_STATUS, ALL_ONES)
+    script.rd(spec.REG_IRQ_STATUS, 0)
+    script.wr(spec.REG_QUEUE_FAILED, ALL_ONES)
+    script.rd(spec.REG_QUEUE_FAILED, 0)
+
+    # write-only registers read zero; a pop of the empty record queue is harmless
+    script.rd(spec.REG_FAULT_POP, 0)
+    script.rd(spec.REG_SEED_DATA, 0)
+    script.wr(spec.REG_FAULT_POP, ALL_ONES)
+    script.rd(spec.REG_FAULT_COUNT, 0)
+
+    # addresses that are not word aligned are unmapped
+    for addr in (spec.REG_CTRL + 1, spec.REG_CTRL + 2, spec.REG_CTRL + 3):
+        script.add("rde", addr)
+        script.add("wre", addr, ALL_ONES)
+    script.rd(spec.REG_CTRL, 0)
+
+    # queue registers of every queue
+    for queue in range(spec.NUM_QUEUES):
+        reg = lambda offset: spec.queue_reg(queue, offset)
+        bits = spec.Q_DEFINED_BITS
+        for offset in RING_SETUP:
+            script.wr(reg(offset), ALL_ONES)
+        script.rd(reg(spec.Q_DR_BASE_LO), bits[spec.Q_DR_BASE_LO])
+        script.rd(reg(spec.Q_CR_BASE_LO), bits[spec.Q_CR_BASE_LO])
+        for offset in (spec.Q_DR_BASE_HI, spec.Q_DR_SIZE_LOG, spec.Q_CR_BASE_HI, spec.Q_CR_SIZE_LOG):
+            script.rd(reg(offset), bits[offset], bits[offset])
+        script.wr(reg(spec.Q_DR_TAIL), ALL_ONES)
+        script.rd(reg(spec.Q_DR_TAIL), 0xFFFF, 0xFFFF)
+        script.wr(reg(spec.Q_CR_HEAD), ALL_ONES)
+        script.rd(reg(spec.Q_CR_HEAD), 0xFFFF, 0xFFFF)
+        script.wr(reg(spec.Q_DR_SIZE_LOG), 0)
+        script.wr(reg(spec.Q_CR_SIZE_LOG), 0)
+        for offset in (spec.Q_DR_TAIL, spec.Q_DR_HEAD, spec.Q_CR_HEAD, spec.Q_CR_TAIL):
+            script.rd(reg(offset), 0, 0xFFFF)
+        for offset in QUEUE_RO:
+            script.add("wre", reg(offset), ALL_ONES)
+            script.rd(reg(offset), 0, bits[offset])
+
+        # enabled with nothing pending: ring writes are refused
+        script.wr(reg(spec.Q_CTRL), ALL_ONES)
+        script.rd(reg(spec.Q_CTRL), spec.Q_CTRL_ENABLE, bits[spec.Q_CTRL])
+        for offset in RING_SETUP:
+            script.add("wre", reg(offset), 0)
+        script.rd(reg(spec.Q_DR_BASE_LO), bits[spec.Q_DR_BASE_LO])
+        script.rd(reg(spec.Q_CR_SIZE_LOG), 0, bits[spec.Q_CR_SIZE_LOG])
+        script.wr(reg(spec.Q_CTRL), 0)
+        script.rd(reg(spec.Q_CTRL), 0, bits[spec.Q_CTRL])
+        for offset in RING_SETUP:
+            script.wr(reg(offset), 0)
+            script.rd(reg(offset), 0, bits[offset])
+
+    # modulus table entries
+    for index in range(spec.NUM_MODULI):
+        reg = lambda offset: spec.mod_reg(index, offset)
+        for value in (ALL_ONES, PATTERN):
+            for offset, bits in sorted(spec.MOD_DEFINED_BITS.items()):
+                script.wr(reg(offset), value)
+            for offset, bits in sorted(spec.MOD_DEFINED_BITS.items()):
+                script.rd(reg(offset), value & bits, bits)
+        script.wr(reg(spec.MOD_CFG), 0)
+        script.rd(reg(spec.MOD_CFG), 0, spec.MOD_CFG_VALID)
+
+    emit.standard_program(script, case, out)
+
+
+def clear_program(script, case, out):
+    emit.standard_program(script, case, out)
+
+    # IRQ_STATUS and QUEUE_FAILED clear only the bits written as one
+    for addr, value, bits in ((spec.REG_IRQ_STATUS, out.irq_status, 0x3FFFF),
+                              (spec.REG_QUEUE_FAILED, out.queue_failed, 0xFFFF)):
+        lowest = value & -value
+        script.rd(addr, value, bits)
+        script.wr(addr, 0)
+        script.rd(addr, value, bits)
+        script.wr(addr, ~value & bits)
+        script.rd(addr, value, bits)
+        script.wr(addr, lowest)
+        script.rd(addr, value & ~lowest, bits)
+        script.wr(addr, ALL_ONES)
+        script.rd(addr, 0, bits)
+
+    # any write clears a counter, zero included
+    script.rd(spec.REG_JOB_ERR, out.job_err)
+    script.wr(spec.REG_JOB_ERR, 0)
+    script.rd(spec.REG_JOB_ERR, 0)
+    script.rd(spec.REG_RETRIES, out.retries)
+    script.wr(spec.REG_RETRIES, 1)
+    script.rd(spec.REG_RETRIES, 0)
+
+    # the record queue is empty again
+    script.rd(spec.REG_FAULT_COUNT, 0)
+    script.rd(spec.REG_FAULT_REC0, 0)
+    script.wr(spec.REG_FAULT_POP, 0)
+    script.rd(spec.REG_FAULT_COUNT, 0)
+
+
+# -----------------------------------------------------------------------------
+# Cases
+# -----------------------------------------------------------------------------
+
+def ntt_job(queue, src, dst):
+    job = queue.job(log_n=12, region_slots=2, window=Case.window_of(dst))
+    load = job.load(src, slot=0)
+    forward = job.ntt(1, src.mods[0], 0, 0, 1, producer=load)
+    job.store(dst, slot=0, producer=forward)
+    return job
+
+
+def build(variant, seed):
+    case = Case("regs:%s" % variant, seed)
+    for index, q in enumerate(ntt_primes(12, 3)):
+        case.modulus(index, q)
+
+    if variant in ("reset_values", "access"):
+        queue = case.queue(7, dr_size_log=1, cr_size_log=1)
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        case.program = reset_program if variant == "reset_values" else access_program
+
+    elif variant == "clear_bits":
+        # a job retried once, a rejected job and a job that faults, each in its
+        # own queue, so every clearing register holds more than one bit
+        retried = case.queue(0, dr_size_log=1, cr_size_log=1)
+        src = case.limbs(12, [0])
+        ntt_job(retried, src, case.out_limbs(12, [0]))
+        case.read_error(src.limb_addr(0) + 3 * spec.BURST_BYTES, spec.RESP_SLVERR, 1)
+
+        rejected = case.queue(3, dr_size_log=1, cr_size_log=1)
+        ntt_job(rejected, case.limbs(12, [1]), case.out_limbs(12, [1])).log_n = 11
+
+        faulted = case.queue(5, dr_size_log=1, cr_size_log=1)
+        src = case.limbs(12, [2])
+        ntt_job(faulted, src, case.out_limbs(12, [2]))
+        case.read_error(src.limb_addr(0) + 5 * spec.BURST_BYTES, spec.RESP_SLVERR, 0)
+        case.program = clear_program
+
+    else:
+        raise ValueError("unknown variant %s" % variant)
+    return case
