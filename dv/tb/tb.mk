@@ -8,6 +8,7 @@ TB_OBJ    := $(TB_BUILD)/obj
 TB_BIN    := $(TB_OBJ)/Vtb_vz_top
 TB_BIN_FULL := $(TB_OBJ)_full/Vtb_vz_top
 TB_LIST   := dv/tests/cases/top.list
+TB_FULL_LIST := dv/tests/cases/top_full.list
 TB_KNOWN  := dv/tests/cases/known_failures.txt
 TB_PAR    ?= $(JOBS)
 TB_SRCS   := $(TB_DIR)/vz_tb_pkg.sv \
@@ -19,7 +20,7 @@ MODEL_DIR := dv/model
 TBF_BUILD := $(BUILD)/top_full
 TBF_LIST  := dv/tests/cases/perf_ntt24.list
 
-.PHONY: test-top tb-build perf-ntt24 model-selftest
+.PHONY: test-top test-top-full tb-build perf-ntt24 model-selftest
 
 # ---------------------------------------------------------------------------
 # Testbench build, once for every case
@@ -44,11 +45,20 @@ $(TB_BIN_FULL): $(TB_SRCS) $(TB_RTL)
 # Cases: model files into $(TB_BUILD)/<case>/, then one simulation each
 # ---------------------------------------------------------------------------
 
-test-top: $(TB_BIN) $(TB_BIN_FULL)
+test-top: $(TB_BIN)
 	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
 	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
 	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/results.txt; \
 	$(TB_DIR)/report.sh $(TB_BUILD)/results.txt $(TB_LIST) $(TB_KNOWN)
+
+# cases whose regions need the full scratchpad, on its own build; outside CI,
+# which builds one testbench only
+test-top-full: $(TB_BIN) $(TB_BIN_FULL)
+	@mkdir -p $(TB_BUILD)_full_cases
+	@grep -v '^\s*\(#\|$$\)' $(TB_FULL_LIST) \
+	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
+	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD)_full_cases > $(TB_BUILD)_full_cases/results.txt; \
+	$(TB_DIR)/report.sh $(TB_BUILD)_full_cases/results.txt $(TB_FULL_LIST) $(TB_KNOWN)
 
 # 24 resident limbs at 2^16, alone and beside another job's transfers; too
 # long for CI, so outside test-top
