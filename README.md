@@ -54,24 +54,42 @@ other queues go on.
 
 ## Use
 
-The test command is `make ci`, which runs `lint`, `elab`, `coverage`,
-`formal`, `mutants` and `mutants-eqy`, a few at a time, and ends with one
-line `ci: N passed, N failed`. `make coverage` builds the unit testbenches
-and the top-level testbench with coverage on and runs the unit suites and
-the `test-top` cases on them, with the same verdicts and known failures as
-`make test-top` and the unit targets, so CI does not run those a second
-time. It fails on a failing run, a figure below its target or a missed
-cover point (`doc/coverage.rst`). CI calls `make ci` through `.ci/run`,
-which first installs the Python packages the model imports.
+The test command is `make ci`, which CI calls through `.ci/run` after
+installing the Python packages that the model imports and `ccache`. It runs
+these checks one after the other, each on every core that the run may use
+(`nproc`, which follows `taskset`, lowered by a cgroup quota), and ends with
+one line `ci: N passed, N failed`:
 
-These targets run outside CI: `make perf-ntt24` (24 resident limbs at 2^16
-on the full 16 MiB scratchpad), `make perf-keyswitch` (read-port use of the
-key inner product at a fixed 200-cycle read latency), `make test-keyswitch`
-(a key switch at 2^16), `make faultsim`, `make synth`,
-`make synth-lane` and `make pnr-lane`. `make synth` synthesizes and times
-every unit of `vz_top` at full size on ASAP7, one at a time (see
-`doc/physical.rst`). `make model` runs the Murphi models (needs the Debian
-package `rumur`).
+| Check | What it runs |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on `vz_top` |
+| `elab` | Yosys elaboration of every unit: no latch, loop, undriven or multiply driven net |
+| `test-common` to `test-bcu`, `test-regs` | the unit testbenches, and the register header against the datasheet |
+| `test-top` | the top-level cases of `dv/tests/cases/top.list` against the reference model |
+| `mutants` | every row of `dv/mutants/mutants.tsv` against the unit suite named in its row |
+
+Each mutant row is built on one core, and the rows share a compiler cache
+with the unit suites, so a row recompiles only the C++ that its change
+touches. A row counts as killed only when its test fails; a build error or
+the wall-clock limit of the runner counts as a failure of the check.
+
+CI_TIME_PLACEHOLDER
+
+The following targets run outside CI. Their last results are in the
+measured-results table below, each with the target that produced it.
+
+| Target | What it runs | Why it is outside CI |
+|---|---|---|
+| `make test-top-full` | top-level cases on the full 16 MiB scratchpad (`dv/tests/cases/top_full.list`) | needs a second testbench build |
+| `make formal` | SymbiYosys proofs and their SVA simulations (`doc/formal.rst`) | proof time |
+| `make mutants-eqy` | equivalence proofs of the mutant rows listed in `dv/mutants/equivalent.tsv` | proof time |
+| `make coverage` | unit suites and `test-top` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
+| `make perf-ntt24` | 24 resident limbs at 2^16 on the full scratchpad | run time |
+| `make perf-keyswitch` | read-port use of the key inner product at a 200-cycle read latency | run time |
+| `make test-keyswitch` | a key switch at 2^16 | run time |
+| `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
+| `make synth`, `make synth-lane`, `make pnr-lane` | synthesis and timing of every unit, layout of the multiplier lane (`doc/physical.rst`) | hours, and memory |
+| `make model` | the Murphi models of the job lifecycle (Debian package `rumur`) | run time |
 
 ## Features
 
