@@ -222,6 +222,7 @@ module tb_vz_load;
     bit              has_producer;
     int unsigned     producer;
     bit              max_words;
+    bit              grants_held;
 
     // plan
     longint unsigned burst_mem [$];
@@ -265,6 +266,7 @@ module tb_vz_load;
       this.has_producer = 1'b0;
       this.producer     = 0;
       this.max_words    = 1'b0;
+      this.grants_held  = 1'b0;
     endfunction
   endclass
 
@@ -748,13 +750,26 @@ module tb_vz_load;
     end
   end
 
-  // read data of an aborted job stops reaching its region once the beats
-  // already buffered at the abort have drained
+  // Read data of an aborted job stops reaching its region once the beats
+  // already buffered at the abort have drained. The bound assumes grants
+  // keep coming, so a case that holds them back is left to the next check.
   function automatic int aborted_owner(input int unsigned page);
+    for (int i = 0; i < cases.size(); i++) begin
+      if (cases[i].active && !cases[i].grants_held && page >= cases[i].page &&
+          page < cases[i].page + (cases[i].slots * cases[i].n + 4095) / 4096 &&
+          abort_mask[cases[i].job] && cycle > abort_at[cases[i].job] + DiscardBound) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // an aborted job writes nothing once the engine has released its busy
+  function automatic int released_owner(input int unsigned page);
     for (int i = 0; i < cases.size(); i++) begin
       if (cases[i].active && page >= cases[i].page &&
           page < cases[i].page + (cases[i].slots * cases[i].n + 4095) / 4096 &&
-          abort_mask[cases[i].job] && cycle > abort_at[cases[i].job] + DiscardBound) begin
+          abort_mask[cases[i].job] && !busy[cases[i].job]) begin
         return i;
       end
     end
@@ -785,6 +800,11 @@ module tb_vz_load;
           owner = aborted_owner(int'(spad_req.row[b]) / 32);
           if (owner >= 0) begin
             check(1'b0, $sformatf("%s: write into the region after the abort",
+                                  cases[owner].name));
+          end
+          owner = released_owner(int'(spad_req.row[b]) / 32);
+          if (owner >= 0) begin
+            check(1'b0, $sformatf("%s: write into the region after busy was released",
                                   cases[owner].name));
           end
           owner = aborted_key(int'(spad_req.row[b]) / 32);
@@ -1634,6 +1654,61 @@ module tb_vz_load;
     wait_done(retry, 40000);
   endtask
 
+  // Grants are held back at the abort, so beats stay in the skid buffers and
+  // group queues after the last read beat of the job has arrived. Busy must
+  // cover them, and a retry taken at once must not see them.
+  task automatic hold_abort(LoadCase c);
+    int unsigned t;
+    c.grants_held = 1'b1;
+    build_case(c);
+    traffic(80, 90, 75, 10, 60);
+    send_case(c);
+    t = 0;
+    while (c.reported < 1 && t < 20000) begin
+      @(posedge clk);
+      t++;
+    end
+    traffic(80, 90, 0, 10, 60);
+    wait_cycles(80);
+    abort_job(c.job);
+    wait_cycles(100);
+    traffic(80, 90, 1, 10, 60);
+    t = 0;
+    while ((busy[c.job] || !abort_mask[c.job]) && t < 40000) begin
+      @(posedge clk);
+      t++;
+    end
+    check(abort_mask[c.job] && !busy[c.job], $sformatf("%s: busy released after abort", c.name));
+  endtask
+
+  task automatic t_abort_skid;
+    LoadCase a;
+    LoadCase b;
+    LoadCase retry;
+
+    // nothing written after the release
+    a = new("aborted with beats in the skid", 29, 13, 6, 32, 6);
+    hold_abort(a);
+    traffic(80, 90, 75, 10, 60);
+    wait_cycles(300);
+    @(negedge clk);
+    abort_mask[a.job] = 1'b0;
+    a.active = 1'b0;
+
+    // retry at the release, with new data at the same addresses
+    b = new("aborted with beats in the skid, retried at once", 30, 13, 6, 32, 6);
+    hold_abort(b);
+    @(negedge clk);
+    abort_mask[b.job] = 1'b0;
+    b.active = 1'b0;
+    traffic(80, 90, 75, 10, 60);
+    retry = new("retried at the release", 30, 13, 6, 32, 6);
+    retry.attempt = 1;
+    build_case(retry);
+    send_case(retry);
+    wait_done(retry, 40000);
+  endtask
+
   task automatic t_mod_ded;
     LoadCase c;
     c = new("modulus double error", 22, 12, 3, 48, 3);
@@ -2097,6 +2172,7 @@ module tb_vz_load;
     t_producer();
     t_mod_ded();
     t_abort();
+    t_abort_skid();
     t_reset();
     t_throughput();
     t_beside_ntt();
