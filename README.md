@@ -202,9 +202,13 @@ with its reason.
 * Mutant M22 stays waived until its new case in the load testbench (an
   abort with beats held in the skid buffers and group queues, checked
   against the busy release, then a retry taken at the release) has been run
-  with `dv/mutants/run.sh M22`. Neither that run nor `make test-load` with
-  the new case has finished yet, and M74 (the attempt-tag fault that came
-  back to the table) has not been run either.
+  with `dv/mutants/run.sh M22`. `make test-load` passes with the new case
+  (16,048 checks), but the run of M22 has not finished yet, and M74 (the
+  attempt-tag fault that came back to the table) has not been run either.
 * In the last full `make mutants` run M73 had the verdict build-error, which
-  is not a kill. Its log held no testbench message, which points to a build
-  that failed on a loaded machine, and a repeated run of its test is pending.
+  is not a kill, because its log held no testbench message. Run on its own,
+  the mutated vector unit leaves every key step waiting, four cases fail and
+  the cycle watchdog of `test-vmu` ends the test at cycle 3,000,001, which
+  is a kill. That run took 1,460 s of simulation on a loaded machine, so
+  with its build it comes close to the 2,400 s limit of `run.sh`, and the
+  simulator's buffered output is lost if it is killed.
