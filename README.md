@@ -133,7 +133,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 74 rows, 9 of them proved equivalent by eqy and M22 waived; the full run has not been repeated since M74 and the new load case were added (see known issues) | `make mutants`, `make mutants-eqy` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 74 rows, 9 of them proved equivalent by eqy, none waived; M22 and M73 killed in runs of their own rows; the full run has not been repeated since M74 and the new load case were added (see known issues) | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed, 0 failed (879 s beside the other CI checks) | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
@@ -199,12 +199,9 @@ with its reason.
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule.
-* Mutant M22 stays waived until its new case in the load testbench (an
-  abort with beats held in the skid buffers and group queues, checked
-  against the busy release, then a retry taken at the release) has been run
-  with `dv/mutants/run.sh M22`. `make test-load` passes with the new case
-  (16,048 checks), but the run of M22 has not finished yet, and M74 (the
-  attempt-tag fault that came back to the table) has not been run either.
+* M74, the attempt-tag fault that came back to the mutant table, has not
+  been run with `dv/mutants/run.sh` yet, and the full `make mutants` run has
+  not been repeated since M74 and the new load case were added.
 * In the last full `make mutants` run M73 had the verdict build-error, which
   is not a kill, because its log held no testbench message. Run on its own,
   the mutated vector unit leaves every key step waiting, four cases fail and
