@@ -133,7 +133,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 74 rows, 9 of them proved equivalent by eqy, none waived; M22 and M73 killed in runs of their own rows; the full run has not been repeated since M74 and the new load case were added (see known issues) | `make mutants`, `make mutants-eqy` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 74 rows, 9 of them proved equivalent by eqy, none waived; M22, M73 and M74 killed in runs of their own rows; the full run has not been repeated since M74 and the new load case were added (see known issues) | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed, 0 failed (879 s beside the other CI checks) | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
@@ -199,9 +199,8 @@ with its reason.
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule.
-* M74, the attempt-tag fault that came back to the mutant table, has not
-  been run with `dv/mutants/run.sh` yet, and the full `make mutants` run has
-  not been repeated since M74 and the new load case were added.
+* The full `make mutants` run has not been repeated since M74 and the new
+  load case were added. M22, M73 and M74 were run one row at a time.
 * In the last full `make mutants` run M73 had the verdict build-error, which
   is not a kill, because its log held no testbench message. Run on its own,
   the mutated vector unit leaves every key step waiting, four cases fail and
