@@ -80,21 +80,30 @@ clean:
 # =============================================================================
 
 # Each check runs alone with every core this run may use, which keeps the
-# peak memory to that of one build. Proofs, equivalence proofs, coverage,
+# peak memory to that of one build, except lint and elaboration, which use
+# one core each and run side by side. Proofs, equivalence proofs, coverage,
 # performance cases and the physical flow are targets outside CI.
-CI_CHECKS  := lint elab $(UNIT_TESTS) test-top mutants
+CI_STAGES  := lint+elab $(UNIT_TESTS) test-top mutants
+CI_CHECKS   = $(subst +, ,$(CI_STAGES))
 
 ci:
 	@mkdir -p $(BUILD)/results
 	@rm -f $(BUILD)/results/*.verdict
 	@ci_start=$$(date +%s); \
-	 for t in $(CI_CHECKS); do \
+	 for stage in $(CI_STAGES); do \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$t JOBS=$(JOBS) > $(BUILD)/results/$$t.log 2>&1; then v=ok; else v=FAILED; fi; \
-	  line=$$(grep -E "^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed" $(BUILD)/results/$$t.log | tail -n 1); \
-	  printf "%-16s %-7s %5ss  %s\n" $$t $$v $$(( $$(date +%s) - start )) "$$line" \
-	    | tee $(BUILD)/results/$$t.verdict; \
-	  if [ $$v != ok ]; then echo "=== $$t"; tail -n 40 $(BUILD)/results/$$t.log; fi; \
+	  for t in $${stage//+/ }; do \
+	    { if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$t JOBS=$(JOBS) > $(BUILD)/results/$$t.log 2>&1; \
+	      then echo ok; else echo FAILED; fi > $(BUILD)/results/$$t.status; } & \
+	  done; \
+	  wait; \
+	  for t in $${stage//+/ }; do \
+	    v=$$(cat $(BUILD)/results/$$t.status); \
+	    line=$$(grep -E "^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed" $(BUILD)/results/$$t.log | tail -n 1); \
+	    printf "%-16s %-7s %5ss  %s\n" $$t $$v $$(( $$(date +%s) - start )) "$$line" \
+	      | tee $(BUILD)/results/$$t.verdict; \
+	    if [ "$$v" != ok ]; then echo "=== $$t"; tail -n 40 $(BUILD)/results/$$t.log; fi; \
+	  done; \
 	 done; \
 	 echo "ci time $$(( $$(date +%s) - ci_start ))s on $(JOBS) cores"
 	@pass=$$(cat $(BUILD)/results/*.verdict | grep -c ' ok '); \
