@@ -873,6 +873,59 @@ complete. A completion write answered with SLVERR or DECERR is written again,
 up to RETRY_LIMIT more times, after which the queue stops with stop cause
 CPL_WRITE and a fault record; CLEAR_STOP writes it again.
 
+Store steps
+-----------
+
+The store engine holds up to sixteen STORE steps at once, at most two of any
+one job, each as a small record of its address quads and limb counter. A
+job's third STORE step is dispatched when one of its first two has finished,
+and the steps of other jobs are dispatched meanwhile. The limits are listed
+below.
+
+.. list-table:: Store engine limits
+   :header-rows: 1
+
+   * - Resource
+     - Number
+     - Shared by
+   * - STORE steps held
+     - 16
+     - every job, at most 2 per job
+   * - limbs with writes outstanding
+     - 32
+     - every step
+   * - bursts open for scratchpad reads
+     - 2 per port
+     - every step
+   * - bursts queued between AW and the last W beat
+     - 4 per port
+     - every step and the completion records
+   * - write trackers (AXI IDs)
+     - 64 per port
+     - every step and the completion records
+
+A step's next limb is ready when its producer has finished that limb, or at
+once when the step has no producer or waits for it whole. The engine's burst
+pipeline serves the ready steps in rotation, one limb at a time: it issues
+the limb's data bursts and its trailer, and the step then waits for its next
+turn. A ready step therefore waits for at most one limb of each other ready
+step. Buffers, trackers and limb entries are taken only by the limb being
+issued, so a step that waits for its producer holds nothing that another
+job's STORE needs. Bursts are spread over the four ports in rotation, and the
+W beats of each burst go out in order on its port.
+
+The limbs of one STORE step are reported finished in limb order, each once
+every burst of the limb has been acknowledged with OKAY. Limbs of different
+STORE steps, of one job or of several, are issued and reported in any order
+relative to each other. Two STORE steps of one job that write the same
+address with no declared dependency land in either order.
+
+After an abort, no burst of a later attempt of the job, in any of its STORE
+steps, is presented on AW until every write of the aborted attempt has been
+acknowledged, so a write of the aborted attempt never lands after one of the
+retry. A STORE step of a job with such writes outstanding waits outside the
+burst pipeline and does not delay other jobs.
+
 Completion record
 -----------------
 
@@ -1483,6 +1536,14 @@ resource.
      - order free
    * - steps of one job with no declared dependency on one slot
      - order free, within the job's region only
+   * - two STORE steps of one job with no declared dependency on one address
+     - order free
+   * - writes of an aborted attempt and of its retry on one address
+     - the retry's bursts are presented only after every write of the
+       aborted attempt has been acknowledged, so the retry's data lands last
+   * - STORE steps of several jobs
+     - ready steps are served in rotation, one limb at a time; a step that
+       waits for its producer delays no other step (section `Store steps`_)
    * - DR_TAIL written while the queue runs
      - the new descriptors are eligible from the cycle after the access;
        no descriptor at or past the old tail is fetched before it
@@ -1531,9 +1592,15 @@ per cycle. The command carries the job entry, attempt, step index, queue, log
 N, region base page and size in slots, the write window and the raw 16-word
 step record. Each unit queues commands internally.
 
+The store engine also drives ``store_room[j]``, one bit per entry, high
+while entry j holds fewer than two STORE steps. The command processor picks a
+STORE step of entry j only while the bit is high, so that a job's third
+STORE never waits at the head of the command queue in front of other jobs'
+steps. The store engine refuses a STORE of an entry without room.
+
 A unit reports a step's start (``unit_prog_t.start``, once per step, when it
 begins the step, which for the NTT unit is the first read of the step's first
-limb) and every limb finished (``unit_prog_t.limb``, in
+limb and for the store engine the acceptance of the step into a record) and every limb finished (``unit_prog_t.limb``, in
 increasing limb order, only after every check of the limb passed). A unit
 that waits on a producer drives ``prog_query_t`` with the producer's job and
 step and reads, in the same cycle, the number of producer limbs finished in

@@ -33,6 +33,7 @@ module vz_cmd_disp
   output step_cmd_t                                step_cmd_o,
   output logic        [NumExec-1:0]                step_valid_o,
   input  logic        [NumExec-1:0]                step_ready_i,
+  input  logic        [NumJobs-1:0]                store_room_i,
   input  unit_prog_t  [NumExec-1:0]                unit_prog_i,
   input  prog_query_t [NumExec-1:0]                prog_query_i,
   output logic        [NumExec-1:0][LimbW-1:0]     prog_count_o,
@@ -179,7 +180,8 @@ module vz_cmd_disp
     assign elig[j]    = run_i[j] && !abort_mask_i[j] &&
                         !(start_clr_i.valid && (start_clr_i.job == JobW'(j))) &&
                         (s < hdr_i[j].step_count) && prod_ok && barrier_ok &&
-                        unit_free_pad[unit] && space;
+                        unit_free_pad[unit] && space &&
+                        ((unit != ExecW'(ExecStore)) || store_room_i[j]);
     assign next_unit[j] = unit;
   end
 

@@ -1,5 +1,5 @@
 rtl/store/vz_store_pkg.sv
-rtl/store/vz_store_stepq.sv
+rtl/store/vz_store_steps.sv
 rtl/store/vz_store_agen.sv
 rtl/store/vz_store_issue.sv
 rtl/store/vz_store_port.sv

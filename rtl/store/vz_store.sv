@@ -15,6 +15,7 @@ module vz_store
   input  step_cmd_t                   step_cmd_i,
   input  logic                        step_valid_i,
   output logic                        step_ready_o,
+  output logic [NumJobs-1:0]          step_room_o,
   output unit_prog_t                  unit_prog_o,
   output prog_query_t                 prog_query_o,
   input  logic [LimbW-1:0]            prog_count_i,
@@ -73,46 +74,67 @@ module vz_store
   end
 
   // ===========================================================================
-  // Step queue and address generation
+  // Step records and address generation
   // ===========================================================================
 
-  logic               head_valid;
-  logic               head_kill;
-  st_step_t           head;
-  logic               head_pop;
-  logic [NumJobs-1:0] stepq_busy;
+  logic               srv_ready;
+  logic               srv_valid;
+  logic [RecW-1:0]    srv_idx;
+  st_step_t           srv_step;
+  st_rec_state_t      srv_state;
+  st_wb_t             wb;
+  logic [NumJobs-1:0] steps_busy;
+  logic [NumJobs-1:0][AttemptW-1:0] job_attempt;
+  logic [NumJobs-1:0] job_stale;
   logic               act_valid;
-  logic               step_end;
+  st_step_t           act;
+  logic               act_link;
+  logic [EntW-1:0]    act_prev;
+  logic               limb_end;
+  logic               limb_stop;
+  logic [EntW-1:0]    end_ent;
   logic               cand_valid;
   st_cand_t           cand;
   logic               cand_take;
 
-  vz_store_stepq u_stepq (
+  vz_store_steps u_steps (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .step_cmd_i   (step_cmd_i),
     .step_valid_i (step_valid_i),
     .step_ready_o (step_ready_o),
-    .head_valid_o (head_valid),
-    .head_kill_o  (head_kill),
-    .head_o       (head),
-    .pop_i        (head_pop),
-    .abort_i      (abort_mask_i),
-    .busy_o       (stepq_busy)
+    .room_o       (step_room_o),
+    .start_o      (unit_prog_o.start),
+    .prog_query_o (prog_query_o),
+    .prog_count_i (prog_count_i),
+    .srv_ready_i  (srv_ready),
+    .srv_valid_o  (srv_valid),
+    .srv_idx_o    (srv_idx),
+    .srv_step_o   (srv_step),
+    .srv_state_o  (srv_state),
+    .wb_i         (wb),
+    .abort_i      (abort_q),
+    .attempt_o    (job_attempt),
+    .stale_i      (job_stale),
+    .busy_o       (steps_busy)
   );
 
   vz_store_agen u_agen (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .head_valid_i (head_valid),
-    .head_kill_i  (head_kill),
-    .head_i       (head),
-    .pop_o        (head_pop),
+    .srv_ready_o  (srv_ready),
+    .srv_valid_i  (srv_valid),
+    .srv_idx_i    (srv_idx),
+    .srv_step_i   (srv_step),
+    .srv_state_i  (srv_state),
+    .wb_o         (wb),
     .act_valid_o  (act_valid),
-    .end_i        (step_end),
-    .start_o      (unit_prog_o.start),
-    .prog_query_o (prog_query_o),
-    .prog_count_i (prog_count_i),
+    .act_o        (act),
+    .act_link_o   (act_link),
+    .act_prev_o   (act_prev),
+    .end_i        (limb_end),
+    .stop_i       (limb_stop),
+    .end_ent_i    (end_ent),
     .mod_rd_req_o (mod_rd_req_o),
     .mod_rd_rsp_i (mod_rd_rsp_i),
     .cand_valid_o (cand_valid),
@@ -148,11 +170,15 @@ module vz_store
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .act_valid_i     (act_valid),
-    .act_i           (head),
+    .act_i           (act),
+    .act_link_i      (act_link),
+    .act_prev_i      (act_prev),
     .cand_valid_i    (cand_valid),
     .cand_i          (cand),
     .cand_take_o     (cand_take),
-    .end_o           (step_end),
+    .end_o           (limb_end),
+    .stop_o          (limb_stop),
+    .end_ent_o       (end_ent),
     .abort_i         (abort_q),
     .err_o           (err_cand[CandIss]),
     .ent_free_i      (ent_free),
@@ -299,12 +325,14 @@ module vz_store
     .inc_valid_i     (inc_valid),
     .inc_ent_i       (inc_ent),
     .close_i         (close),
-    .query_job_i     (head.job),
-    .query_attempt_i (head.attempt),
+    .query_job_i     (act.job),
+    .query_attempt_i (act.attempt),
     .older_o         (older),
     .bdone_i         (bdone),
     .poison_i        (poison),
     .abort_i         (abort_q),
+    .attempt_i       (job_attempt),
+    .stale_o         (job_stale),
     .busy_o          (limbs_busy),
     .limb_o          (unit_prog_o.limb),
     .err_o           (limbs_err)
@@ -340,7 +368,7 @@ module vz_store
   );
 
   // any B error of an entry is in err_pend by the time its limb count drains
-  assign busy_o = stepq_busy | limbs_busy | err_pend;
+  assign busy_o = steps_busy | limbs_busy | err_pend;
 
   // ===========================================================================
   // Assertions

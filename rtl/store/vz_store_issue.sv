@@ -9,16 +9,19 @@ module vz_store_issue
   input  logic                         clk_i,
   input  logic                         rst_ni,
 
-  // active step and its checked bursts
+  // limb in service and its checked bursts
   input  logic                         act_valid_i,
-  // only the step identity is used here
   /* verilator lint_off UNUSEDSIGNAL */
   input  st_step_t                     act_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                         act_link_i,
+  input  logic [EntW-1:0]              act_prev_i,
   input  logic                         cand_valid_i,
   input  st_cand_t                     cand_i,
   output logic                         cand_take_o,
   output logic                         end_o,
+  output logic                         stop_o,
+  output logic [EntW-1:0]              end_ent_o,
 
   // job state
   input  logic [NumJobs-1:0]           abort_i,
@@ -124,14 +127,11 @@ module vz_store_issue
   // Burst decision
   // ===========================================================================
 
-  // A trailer waits in its own slot until the checksum of its limb is known,
-  // so the next limb goes on meanwhile and no port holds W for it.
+  // a trailer waits in its own slot so that no port holds W for its checksum
   logic                 open_q;
   logic [EntW-1:0]      open_ent_q;
   logic [AccW-1:0]      open_acc_q;
   logic [DataIdxW:0]    open_bursts_q;
-  logic                 prev_q;
-  logic [EntW-1:0]      prev_ent_q;
   logic [AccW-1:0]      next_acc_q;
   logic                 park_q;
   logic [AxiAddrW-1:0]  park_addr_q;
@@ -171,7 +171,7 @@ module vz_store_issue
   assign go_park = go && is_trailer;
 
   assign cand_take_o = go || (act_valid_i && cand_valid_i && stop);
-  assign end_o       = stop || (go && cand_i.last_step);
+  assign end_o       = stop || go_park;
   assign open_beats  = BeatCntW'(open_bursts_q) << BeatW;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -181,8 +181,6 @@ module vz_store_issue
       open_ent_q    <= '0;
       open_acc_q    <= '0;
       open_bursts_q <= '0;
-      prev_q        <= 1'b0;
-      prev_ent_q    <= '0;
       next_acc_q    <= '0;
       park_q        <= 1'b0;
     end else begin
@@ -196,12 +194,9 @@ module vz_store_issue
 
       if (stop) begin
         open_q <= 1'b0;
-        prev_q <= 1'b0;
       end else if (go_park) begin
-        open_q     <= 1'b0;
-        prev_q     <= !cand_i.last_step;
-        prev_ent_q <= open_ent_q;
-        park_q     <= 1'b1;
+        open_q <= 1'b0;
+        park_q <= 1'b1;
       end else if (go_data && cand_i.first) begin
         open_q        <= 1'b1;
         open_ent_q    <= ent_idx_i;
@@ -226,6 +221,10 @@ module vz_store_issue
   // ===========================================================================
   // Outputs
   // ===========================================================================
+
+  // a limb ends when its trailer is parked, the step with it on its last limb
+  assign stop_o    = stop;
+  assign end_ent_o = open_ent_q;
 
   always_comb begin
     push_valid_o = '0;
@@ -268,7 +267,7 @@ module vz_store_issue
 
     if (go_data && cand_i.first) begin
       alloc_o = '{valid: 1'b1, ent: ent_idx_i, job: act_i.job, attempt: act_i.attempt,
-                  step: act_i.step, limb: cand_i.limb, link: prev_q, prev: prev_ent_q};
+                  step: act_i.step, limb: cand_i.limb, link: act_link_i, prev: act_prev_i};
       acc_open_o = '{valid: 1'b1, acc: next_acc_q, modulus: cand_i.modulus,
                      log_n: act_i.log_n};
     end
@@ -337,6 +336,13 @@ module vz_store_issue
 
   a_no_aborted_issue: assert property (@(posedge clk_i) disable iff (!rst_ni)
     go_data |-> !abort_i[act_i.job]);
+
+  // every burst of a retried attempt waits for the aborted attempt's writes
+  a_retry_fence: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go_data || go_park |-> !older_i);
+
+  a_link_prev: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    go_data && cand_i.first |-> act_link_i == (cand_i.limb != '0));
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

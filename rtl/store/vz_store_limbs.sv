@@ -26,6 +26,8 @@ module vz_store_limbs
 
   // job state
   input  logic [NumJobs-1:0]           abort_i,
+  input  logic [NumJobs-1:0][AttemptW-1:0] attempt_i,
+  output logic [NumJobs-1:0]           stale_o,
   output logic [NumJobs-1:0]           busy_o,
 
   // limb finished, and error candidates (write responses, then poisoned
@@ -57,6 +59,12 @@ module vz_store_limbs
   logic [NumEnt-1:0]           err_eff;
   logic [AxiPorts-1:0]         b_err;
 
+  // A failed limb fails its job attempt, so no later limb of the attempt is
+  // reported from any step, whether or not it was linked behind the failure.
+  logic [NumJobs-1:0]                job_err_q;
+  logic [NumJobs-1:0][AttemptW-1:0]  job_err_att_q;
+  logic [NumJobs-1:0]                abort_q;
+
   always_comb begin
     dec     = '0;
     err_set = '0;
@@ -79,7 +87,8 @@ module vz_store_limbs
       err_set[close_i.ent] = 1'b1;
     end
     for (int e = 0; e < NumEnt; e++) begin
-      err_eff[e] = err_q[e] || abort_i[job_q[e]];
+      err_eff[e] = err_q[e] || abort_i[job_q[e]] ||
+                   (job_err_q[job_q[e]] && (job_err_att_q[job_q[e]] == attempt_q[e]));
     end
   end
 
@@ -108,11 +117,18 @@ module vz_store_limbs
 
   assign retire_next = next_q[retire_idx];
 
-  // A limb behind a failed limb of its step is never reported; err_q is kept
-  // after retirement so that a limb allocated later still inherits it.
-  assign linked   = alloc_i.link && valid_q[alloc_i.prev] &&
+  // Entries are shared by every step, so the previous limb's entry is linked
+  // only while it still holds that limb. err_q is kept after retirement so
+  // that a limb allocated later still inherits it.
+  logic same_prev;
+
+  assign same_prev = (job_q[alloc_i.prev] == alloc_i.job) &&
+                     (attempt_q[alloc_i.prev] == alloc_i.attempt) &&
+                     (step_q[alloc_i.prev] == alloc_i.step) &&
+                     (limb_q[alloc_i.prev] + 1'b1 == alloc_i.limb);
+  assign linked   = alloc_i.link && valid_q[alloc_i.prev] && same_prev &&
                     !(retire && (retire_idx == alloc_i.prev));
-  assign link_err = alloc_i.link && !linked && err_eff[alloc_i.prev];
+  assign link_err = alloc_i.link && !linked && same_prev && err_eff[alloc_i.prev];
 
   // ===========================================================================
   // State
@@ -132,8 +148,25 @@ module vz_store_limbs
       has_next_q <= '0;
       next_q     <= '0;
       limb_o     <= '0;
+      job_err_q     <= '0;
+      job_err_att_q <= '0;
+      abort_q       <= '0;
     end else begin
-      limb_o <= '0;
+      limb_o  <= '0;
+      abort_q <= abort_i;
+
+      // the flag lasts until the attempt's abort is released
+      for (int j = 0; j < NumJobs; j++) begin
+        if (abort_q[j] && !abort_i[j]) begin
+          job_err_q[j] <= 1'b0;
+        end
+      end
+      for (int e = 0; e < NumEnt; e++) begin
+        if (valid_q[e] && err_set[e]) begin
+          job_err_q[job_q[e]]     <= 1'b1;
+          job_err_att_q[job_q[e]] <= attempt_q[e];
+        end
+      end
 
       for (int e = 0; e < NumEnt; e++) begin
         count_q[e] <= count_q[e] + LimbCntW'(inc_valid_i && (inc_ent_i == EntW'(e))) -
@@ -187,6 +220,29 @@ module vz_store_limbs
   // ===========================================================================
   // Queries and outputs
   // ===========================================================================
+
+  // jobs with writes of another attempt than their latest step outstanding
+  logic [NumJobs-1:0] stale_d;
+  logic [NumJobs-1:0] stale_q;
+
+  always_comb begin
+    stale_d = '0;
+    for (int e = 0; e < NumEnt; e++) begin
+      if (valid_q[e] && (attempt_q[e] != attempt_i[job_q[e]])) begin
+        stale_d[job_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale_d;
+    end
+  end
+
+  assign stale_o = stale_q;
 
   always_comb begin
     free_o     = 1'b0;

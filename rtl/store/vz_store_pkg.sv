@@ -14,6 +14,11 @@ package vz_store_pkg;
   localparam int unsigned NumTrk = 1 << AxiIdW;
   localparam int unsigned TrkW = AxiIdW;
 
+  // STORE step records, and the share one job may hold
+  localparam int unsigned NumRec = 16;
+  localparam int unsigned RecW = $clog2(NumRec);
+  localparam int unsigned RecPerJob = 2;
+
   // limbs with writes outstanding
   localparam int unsigned NumEnt = 32;
   localparam int unsigned EntW = $clog2(NumEnt);
@@ -89,6 +94,22 @@ package vz_store_pkg;
     logic [WordW-1:0]    reg_mod_len;
   } st_step_t;
 
+  // progress of a step record between the limbs it has issued
+  typedef struct packed {
+    logic [LimbW-1:0] limb;
+    logic [WordW-1:0] mem_index;
+    logic [WordW-1:0] reg_index;
+    logic [EntW-1:0]  prev_ent;
+  } st_rec_state_t;
+
+  // record handed back at the end of a limb, done when the step is over
+  typedef struct packed {
+    logic            valid;
+    logic [RecW-1:0] idx;
+    logic            done;
+    st_rec_state_t   state;
+  } st_wb_t;
+
   // modulus of a limb, for its trailer
   typedef struct packed {
     logic [WordW-1:0]   q;
@@ -101,7 +122,6 @@ package vz_store_pkg;
   typedef struct packed {
     wr_kind_e              kind;
     logic                  first;
-    logic                  last_step;
     logic [LimbW-1:0]      limb;
     logic [DataIdxW-1:0]   bidx;
     logic [AxiAddrW-1:0]   addr;

@@ -54,6 +54,7 @@ module vz_top
   step_cmd_t                     step_cmd;
   logic        [NumExec-1:0]     step_valid;
   logic        [NumExec-1:0]     step_ready;
+  logic        [NumJobs-1:0]     store_room;
   unit_prog_t  [NumExec-1:0]     unit_prog;
   prog_query_t [NumExec-1:0]     prog_query;
   logic        [NumExec-1:0][LimbW-1:0] prog_count;
@@ -181,6 +182,7 @@ module vz_top
     .step_cmd_o       (step_cmd),
     .step_valid_o     (step_valid),
     .step_ready_i     (step_ready),
+    .store_room_i     (store_room),
     .unit_prog_i      (unit_prog),
     .prog_query_i     (prog_query),
     .prog_count_o     (prog_count),
@@ -254,6 +256,7 @@ module vz_top
     .step_cmd_i      (step_cmd),
     .step_valid_i    (step_valid[ExecStore]),
     .step_ready_o    (step_ready[ExecStore]),
+    .step_room_o     (store_room),
     .unit_prog_o     (unit_prog[ExecStore]),
     .prog_query_o    (prog_query[ExecStore]),
     .prog_count_i    (prog_count[ExecStore]),

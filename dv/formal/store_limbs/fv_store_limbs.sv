@@ -89,6 +89,8 @@ module fv_store_limbs
     .bdone_i        (bdone_i),
     .poison_i       (poison_i),
     .abort_i        (abort_i),
+    .attempt_i      ('0),
+    .stale_o        (),
     .busy_o         (busy),
     .limb_o         (limb),
     .err_o          (err)

@@ -125,6 +125,7 @@ module tb_vz_cmd;
     .step_cmd_o        (step_cmd),
     .step_valid_o      (step_valid),
     .step_ready_i      (step_ready),
+    .store_room_i      ('1),
     .unit_prog_i       (unit_prog),
     .prog_query_i      (prog_query),
     .prog_count_o      (prog_count),

@@ -22,6 +22,7 @@ module tb_vz_store;
   step_cmd_t                step_cmd;
   logic                     step_valid;
   logic                     step_ready;
+  logic [NumJobs-1:0]       room;
   unit_prog_t               unit_prog;
   prog_query_t              prog_query;
   logic [LimbW-1:0]         prog_count;
@@ -52,6 +53,7 @@ module tb_vz_store;
     .step_cmd_i      (step_cmd),
     .step_valid_i    (step_valid),
     .step_ready_o    (step_ready),
+    .step_room_o     (room),
     .unit_prog_o     (unit_prog),
     .prog_query_o    (prog_query),
     .prog_count_i    (prog_count),
@@ -233,9 +235,12 @@ module tb_vz_store;
 
   bit          ded_on = 0;
   int unsigned ded_index = 0;
-  int unsigned prod_count = 64;
+  int unsigned prod_count [NumJobs];
 
-  assign prog_count = LimbW'(prod_count);
+  // the answer follows the query in the same cycle
+  always_comb begin
+    prog_count = LimbW'(prod_count[prog_query.job]);
+  end
 
   always @(posedge clk) begin
     mod_rsp.valid           <= mod_req.valid;
@@ -258,16 +263,51 @@ module tb_vz_store;
   } aw_rec_t;
 
   typedef struct {
-    bit [511:0] data;
-    bit [63:0]  strb;
-    bit         last;
+    bit [511:0]      data;
+    bit [63:0]       strb;
+    bit              last;
+    longint unsigned at;
   } w_rec_t;
 
+  // a write lands in memory when its response is sent, so a write whose
+  // response is held back can still land after a later one
   typedef struct {
     int              id;
     bit [1:0]        resp;
     longint unsigned due;
+    int              wid;
+    bit              held;
   } b_rec_t;
+
+  longint unsigned pend_addr [int];
+  int              pend_len [int];
+  bit [511:0]      pend_data [longint];
+  bit [63:0]       pend_strb [longint];
+  int              wid_next = 0;
+  bit              b_hold = 0;
+  longint unsigned b_hold_lo = 0;
+  longint unsigned b_hold_hi = 0;
+
+  // strobed W beats of a window accepted from a given cycle on
+  longint unsigned late_lo = 0;
+  longint unsigned late_hi = 0;
+  longint unsigned late_from = 64'hffff_ffff_ffff_ffff;
+  int              late_strb = 0;
+
+  task automatic land(input int wid);
+    for (int i = 0; i <= pend_len[wid]; i++) begin
+      longint unsigned key = (pend_addr[wid] >> 6) + i;
+      bit [511:0] old = mem.exists(key) ? mem[key] : '0;
+      for (int k = 0; k < 64; k++) begin
+        if (pend_strb[longint'(wid) * 16 + i][k]) old[8*k+:8] = pend_data[longint'(wid) * 16 + i][8*k+:8];
+      end
+      if (pend_strb[longint'(wid) * 16 + i] != 0) mem[key] = old;
+      pend_data.delete(longint'(wid) * 16 + i);
+      pend_strb.delete(longint'(wid) * 16 + i);
+    end
+    pend_addr.delete(wid);
+    pend_len.delete(wid);
+  endtask
 
   aw_rec_t aw_q0[$], aw_q1[$], aw_q2[$], aw_q3[$];
   w_rec_t w_q0[$], w_q1[$], w_q2[$], w_q3[$];
@@ -303,24 +343,25 @@ module tb_vz_store;
       check(aw[p].len == 8'd0 || aw[p].addr[9:0] == 0, "data burst on a 1 KiB boundary");
     end
     if (w_valid[p] && w_ready[p]) begin
-      wq.push_back('{data: w[p].data, strb: w[p].strb, last: w[p].last});
+      wq.push_back('{data: w[p].data, strb: w[p].strb, last: w[p].last, at: cycle});
     end
     while (awq.size() != 0 && wq.size() >= awq[0].len + 1) begin
       a    = awq.pop_front();
       resp = err_at.exists(a.addr) ? err_at[a.addr] : AxiRespOkay;
+      pend_addr[wid_next] = a.addr;
+      pend_len[wid_next]  = a.len;
       for (int i = 0; i <= a.len; i++) begin
         beat = wq.pop_front();
         check(beat.last == (i == a.len), "WLAST on the last beat only");
-        if (resp == AxiRespOkay) begin
-          longint unsigned key = (a.addr >> 6) + i;
-          bit [511:0] old = mem.exists(key) ? mem[key] : '0;
-          for (int k = 0; k < 64; k++) begin
-            if (beat.strb[k]) old[8*k+:8] = beat.data[8*k+:8];
-          end
-          if (beat.strb != 0) mem[key] = old;
+        if (beat.strb != 0 && beat.at >= late_from && a.addr >= late_lo && a.addr < late_hi) begin
+          late_strb++;
         end
+        pend_data[longint'(wid_next) * 16 + i] = beat.data;
+        pend_strb[longint'(wid_next) * 16 + i] = (resp == AxiRespOkay) ? beat.strb : '0;
       end
-      bq.push_back('{id: a.id, resp: resp, due: cycle + 1 + $urandom_range(b_lat)});
+      bq.push_back('{id: a.id, resp: resp, due: cycle + 1 + $urandom_range(b_lat), wid: wid_next,
+                     held: (a.addr >= b_hold_lo) && (a.addr < b_hold_hi)});
+      wid_next++;
     end
     if (b_valid[p] && b_ready[p]) begin
       b_valid[p] <= 1'b0;
@@ -329,7 +370,7 @@ module tb_vz_store;
       n = 0;
       pick = -1;
       for (int i = 0; i < bq.size(); i++) begin
-        if (bq[i].due <= cycle) begin
+        if (bq[i].due <= cycle && !(b_hold && bq[i].held)) begin
           n++;
           if ($urandom_range(n - 1) == 0) pick = i;
         end
@@ -337,6 +378,7 @@ module tb_vz_store;
       if (pick >= 0) begin
         r = bq[pick];
         bq.delete(pick);
+        land(r.wid);
         b_valid[p]  <= 1'b1;
         b[p].id     <= AxiIdW'(r.id);
         b[p].resp   <= r.resp;
@@ -624,12 +666,19 @@ module tb_vz_store;
     end
   endtask
 
+  // the command is driven and its ready sampled away from the clock edge,
+  // so that back-to-back steps never race the edge
   task automatic send_step(input tb_step_t s);
-    step_cmd   <= make_cmd(s);
-    step_valid <= 1'b1;
+    @(negedge clk);
+    step_cmd   = make_cmd(s);
+    step_valid = 1'b1;
+    #1;
+    while (!step_ready) begin
+      @(negedge clk);
+      #1;
+    end
     @(posedge clk);
-    while (!step_ready) @(posedge clk);
-    step_valid <= 1'b0;
+    #1 step_valid = 1'b0;
   endtask
 
   task automatic wait_idle(input int job);
@@ -760,7 +809,7 @@ module tb_vz_store;
     s.limbs    = 3;
     model_step(s, bursts, fl, fc);
     expect_beats(s, bursts, exp);
-    prod_count = 0;
+    prod_count[8] = 0;
     aw_log.delete();
     limbs_seen[8] = 0;
     send_step(s);
@@ -768,7 +817,7 @@ module tb_vz_store;
     check(prog_query.job == 8 && prog_query.step == 1, "producer query");
     for (int i = 0; i < 3; i++) begin
       repeat (300) @(posedge clk);
-      prod_count = i + 1;
+      prod_count[8] = i + 1;
       raised[i] = cycle;
     end
     wait_idle(8);
@@ -780,7 +829,7 @@ module tb_vz_store;
     check(early == 0, $sformatf("chained limbs wait for the producer (%0d early)", early));
     check(limbs_seen[8] == 3, "chained step reports every limb");
     compare_mem(exp, "chained step");
-    prod_count = 64;
+    prod_count[8] = 64;
   endtask
 
   task automatic t_check_fail(input string what, input tb_step_t s, input int cause);
@@ -1150,6 +1199,306 @@ module tb_vz_store;
     run_good(s, "step in the first cycle after a reset in mid-traffic");
   endtask
 
+
+  // ===========================================================================
+  // Several steps at once
+  // ===========================================================================
+
+  typedef bit [511:0] image_t[longint unsigned];
+
+  function automatic bit in_window(input tb_step_t s, input longint unsigned addr);
+    return (addr >= s.wbase) && (addr < s.wbase + (longint'(s.wlen_kib) << 10));
+  endfunction
+
+  function automatic int aws_in(input tb_step_t s);
+    int n = 0;
+    foreach (aw_log[k]) if (in_window(s, aw_log[k].addr)) n++;
+    return n;
+  endfunction
+
+  task automatic expect_step(input tb_step_t s, output bit [511:0] exp[longint unsigned]);
+    burst_t bursts[$];
+    int     fl;
+    int     fc;
+    model_step(s, bursts, fl, fc);
+    check(fl < 0, "model expects no check failure");
+    expect_beats(s, bursts, exp);
+  endtask
+
+  // a limb-synced step whose producer has not started holds nothing that
+  // another job's ready step needs
+  task automatic t_wait_beside();
+    tb_step_t        sw;
+    tb_step_t        sr;
+    bit [511:0]      ew[longint unsigned];
+    bit [511:0]      er[longint unsigned];
+    longint unsigned t0;
+    sw = default_step(28);
+    sw.has_prod = 1;
+    sw.producer = 1;
+    sw.limbs    = 3;
+    sw.page     = 8;
+    sr = default_step(29);
+    sr.limbs = 3;
+    sr.page  = 16;
+    expect_step(sw, ew);
+    expect_step(sr, er);
+    prod_count[28] = 0;
+    aw_log.delete();
+    limbs_seen[28] = 0;
+    limbs_seen[29] = 0;
+    send_step(sw);
+    repeat (20) @(posedge clk);
+    t0 = cycle;
+    send_step(sr);
+    wait_idle(29);
+    $display("ready step beside a waiting step: done %0d cycles after it was sent", cycle - t0);
+    check(cycle - t0 < 1500, "ready step beside a waiting step finishes within 1500 cycles");
+    check(limbs_seen[29] == 3, "ready step beside a waiting step reports every limb");
+    compare_mem(er, "ready step beside a waiting step");
+    check(busy[28] && limbs_seen[28] == 0 && aws_in(sw) == 0,
+          "waiting step has issued nothing while its producer has not started");
+    for (int i = 0; i < 3; i++) begin
+      prod_count[28] = i + 1;
+      repeat (200) @(posedge clk);
+      check(limbs_seen[28] == i + 1, $sformatf("waiting step follows its producer to limb %0d", i));
+    end
+    wait_idle(28);
+    compare_mem(ew, "waiting step after its producer");
+    prod_count[28] = 64;
+  endtask
+
+  // five jobs storing at once, four of them waiting on producers
+  task automatic t_five_jobs();
+    tb_step_t        s [5];
+    bit [511:0]      e [5][longint unsigned];
+    longint unsigned t0;
+    int              waiting_aw = 0;
+    aw_log.delete();
+    for (int k = 0; k < 5; k++) begin
+      s[k] = default_step(2 + k);
+      s[k].limbs = 2;
+      s[k].page  = 300 + 8 * k;
+      if (k < 4) begin
+        s[k].has_prod  = 1;
+        s[k].producer  = 1;
+        prod_count[2 + k] = 0;
+      end
+      expect_step(s[k], e[k]);
+      limbs_seen[2 + k] = 0;
+    end
+    for (int k = 0; k < 4; k++) send_step(s[k]);
+    t0 = cycle;
+    send_step(s[4]);
+    wait_idle(6);
+    $display("ready step beside four waiting steps: done %0d cycles after the first was sent",
+             cycle - t0);
+    check(limbs_seen[6] == 2, "fifth job completes while four wait on producers");
+    compare_mem(e[4], "fifth job beside four waiting steps");
+    for (int k = 0; k < 4; k++) waiting_aw += aws_in(s[k]);
+    check(waiting_aw == 0, "no waiting step issued a burst");
+    for (int k = 0; k < 4; k++) prod_count[2 + k] = 64;
+    for (int k = 0; k < 4; k++) begin
+      wait_idle(2 + k);
+      check(limbs_seen[2 + k] == 2, $sformatf("waiting job %0d completes", 2 + k));
+      compare_mem(e[k], $sformatf("waiting job %0d", 2 + k));
+    end
+  endtask
+
+  // two steps of one job run at once; a third waits for room
+  task automatic t_two_steps();
+    tb_step_t   s [3];
+    bit [511:0] e [3][longint unsigned];
+    bit         refused = 0;
+    for (int k = 0; k < 3; k++) begin
+      s[k] = default_step(9);
+      s[k].step     = 2 + k;
+      s[k].limbs    = 3;
+      s[k].page     = 400 + 16 * k;
+      s[k].mem_base = s[k].wbase + (longint'(k) << 20);
+      expect_step(s[k], e[k]);
+    end
+    limbs_seen[9]  = 0;
+    starts_seen[9] = 0;
+    send_step(s[0]);
+    send_step(s[1]);
+    repeat (2) @(posedge clk);
+    check(!room[9], "a job with two steps has no room");
+    @(negedge clk);
+    step_cmd   = make_cmd(s[2]);
+    step_valid = 1'b1;
+    #1;
+    while (!step_ready) begin
+      refused = 1;
+      check(busy[9] && !room[9], "third step waits only while the job holds two steps");
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1 step_valid = 1'b0;
+    check(refused, "third step of a job waits for room");
+    wait_idle(9);
+    check(starts_seen[9] == 3, "three start reports");
+    check(limbs_seen[9] == 9, $sformatf("three steps of one job report %0d of 9 limbs",
+                                        limbs_seen[9]));
+    for (int k = 0; k < 3; k++) compare_mem(e[k], $sformatf("step %0d of one job", k));
+    check(room[9], "room again once the steps are done");
+  endtask
+
+  // The first attempt's writes are held back at the memory and land late.
+  // Both steps of the retry write the same limbs, and none of their bursts
+  // may be presented before the held responses return.
+  task automatic t_retry_fence();
+    tb_step_t        s1;
+    tb_step_t        s2 [2];
+    tb_step_t        so;
+    bit [511:0]      eo[longint unsigned];
+    bit [511:0]      e1[longint unsigned];
+    bit [511:0]      e2[longint unsigned];
+    int              n_aw;
+    int              want;
+    longint unsigned released;
+    int              early = 0;
+    s1 = default_step(15);
+    s1.limbs = 2;
+    s1.page  = 440;
+    expect_step(s1, e1);
+    for (int k = 0; k < 2; k++) begin
+      s2[k] = s1;
+      s2[k].attempt = 2;
+      s2[k].step    = 2 + k;
+      s2[k].page    = 460;
+    end
+    expect_step(s2[0], e2);
+    aw_log.delete();
+    events.delete();
+    limbs_seen[15] = 0;
+    b_hold_lo = s1.wbase;
+    b_hold_hi = s1.wbase + (longint'(s1.wlen_kib) << 10);
+    b_hold    = 1;
+    w_beats   = 0;
+    want      = s1.limbs * ((1 << s1.log_n) / 16 + 1);
+    send_step(s1);
+    while (w_beats < want) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_mask[15] <= 1'b1;
+    repeat (30) @(posedge clk);
+    abort_mask[15] <= 1'b0;
+    repeat (5) @(posedge clk);
+    check(busy[15], "held responses keep the job busy");
+    n_aw = aw_log.size();
+    send_step(s2[0]);
+    send_step(s2[1]);
+    // another job's step is not held up by the fenced retry
+    so = default_step(27);
+    so.page = 470;
+    expect_step(so, eo);
+    limbs_seen[27] = 0;
+    send_step(so);
+    wait_idle(27);
+    check(b_hold && limbs_seen[27] == 2, "another job completes while the retry is fenced");
+    compare_mem(eo, "another job beside a fenced retry");
+    repeat (200) @(posedge clk);
+    check(aws_in(s1) == n_aw, $sformatf(
+          "retry presents no AW while the first attempt's writes are outstanding (%0d)",
+          aws_in(s1) - n_aw));
+    released = cycle;
+    b_hold   = 0;
+    wait_idle(15);
+    for (int k = n_aw; k < aw_log.size(); k++) begin
+      if (in_window(s1, aw_log[k].addr) && aw_log[k].at <= released) early++;
+    end
+    check(early == 0, "retry bursts follow the release of the held responses");
+    check(limbs_seen[15] == 4, $sformatf("both retry steps report their limbs (%0d of 4)",
+                                         limbs_seen[15]));
+    check(events.size() == 0, "fenced retry raises no event");
+    compare_mem(e2, "memory holds the retry's data");
+    b_hold_lo = 0;
+    b_hold_hi = 0;
+  endtask
+
+  // abort of a job with two steps active while other jobs complete
+  task automatic t_abort_many();
+    tb_step_t        sa [2];
+    tb_step_t        so [2];
+    bit [511:0]      eo [2][longint unsigned];
+    longint unsigned t0;
+    int              late_aw = 0;
+    for (int k = 0; k < 2; k++) begin
+      sa[k] = default_step(17);
+      sa[k].step     = 2 + k;
+      sa[k].limbs    = 4;
+      sa[k].page     = 480 + 16 * k;
+      sa[k].mem_base = sa[k].wbase + (longint'(k) << 20);
+      so[k] = default_step(23 + 7 * k);
+      so[k].limbs = 3;
+      so[k].page  = 520 + 16 * k;
+      expect_step(so[k], eo[k]);
+      limbs_seen[23 + 7 * k] = 0;
+    end
+    aw_log.delete();
+    events.delete();
+    limbs_seen[17] = 0;
+    late_strb      = 0;
+    send_step(sa[0]);
+    send_step(so[0]);
+    send_step(sa[1]);
+    send_step(so[1]);
+    while (aws_in(sa[0]) + aws_in(sa[1]) < 24) @(posedge clk);
+    t0 = cycle;
+    abort_mask[17] <= 1'b1;
+    late_lo   = sa[0].wbase;
+    late_hi   = sa[0].wbase + (longint'(sa[0].wlen_kib) << 10);
+    late_from = t0 + 64;
+    wait_idle(17);
+    foreach (aw_log[k]) if (in_window(sa[0], aw_log[k].addr) && aw_log[k].at > t0 + 64) late_aw++;
+    check(late_aw == 0, $sformatf("aborted job: no AW 64 cycles after the abort (%0d)", late_aw));
+    check(limbs_seen[17] < 8, "aborted job does not finish");
+    check(events.size() == 0, "an abort from outside raises no store event");
+    abort_mask[17] <= 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      wait_idle(23 + 7 * k);
+      check(limbs_seen[23 + 7 * k] == 3, $sformatf("job %0d completes beside the abort", 23 + 7 * k));
+      compare_mem(eo[k], $sformatf("job %0d beside the abort", 23 + 7 * k));
+    end
+    check(late_strb == 0, $sformatf("aborted job: no strobed W beat 64 cycles after the abort (%0d)",
+                                    late_strb));
+    late_from = 64'hffff_ffff_ffff_ffff;
+  endtask
+
+  // reset with writes of several steps outstanding
+  task automatic t_reset_many();
+    tb_step_t s [4];
+    for (int k = 0; k < 4; k++) begin
+      s[k] = default_step(10 + (k / 2));
+      s[k].step     = 2 + k;
+      s[k].limbs    = 3;
+      s[k].page     = 540 + 16 * k;
+      s[k].mem_base = s[k].wbase + (longint'(k) << 20);
+    end
+    s[3].has_prod = 1;
+    s[3].producer = 1;
+    prod_count[11] = 1;
+    b_lat = 150;
+    for (int k = 0; k < 4; k++) send_step(s[k]);
+    repeat (250) @(posedge clk);
+    check(busy[10] && busy[11], "several steps in flight before the reset");
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    check(aw_valid == '0 && w_valid == '0 && b_ready == '0 && busy == '0 && !step_ready,
+          "reset with several steps clears the ports and every job");
+    #1 rst_n = 1'b1;
+    b_lat = MaxBLat;
+    prod_count[11] = 64;
+    repeat (2) @(posedge clk);
+    check(room == '1, "every job has room after the reset");
+    s[0].page = 600;
+    run_good(s[0], "step after a reset with several steps outstanding");
+    s[1].page = 620;
+    s[1].job  = 11;
+    run_good(s[1], "second step after a reset with several steps outstanding");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1161,6 +1510,7 @@ module tb_vz_store;
     abort_mask = '0;
     cpl_req    = '0;
     for (int j = 0; j < NumJobs; j++) begin
+      prod_count[j]   = 64;
       limbs_seen[j]   = 0;
       starts_seen[j]  = 0;
       last_limb_at[j] = 0;
@@ -1183,6 +1533,16 @@ module tb_vz_store;
     t_throughput();
     t_beside_ntt();
     t_reset();
+    aw_pct    = 75;
+    w_pct     = 80;
+    grant_pct = 80;
+    b_lat     = MaxBLat;
+    t_wait_beside();
+    t_five_jobs();
+    t_two_steps();
+    t_retry_fence();
+    t_abort_many();
+    t_reset_many();
 
     // heavy backpressure and a slow scratchpad
     aw_pct    = 30;
