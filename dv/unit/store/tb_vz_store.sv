@@ -440,6 +440,23 @@ module tb_vz_store;
   cpl_rsp_t        cpl_seen[$];
   logic [NumJobs-1:0] busy_q;
 
+  // limb-synced steps sent and not yet idle, by job and producer
+  int unsigned     waits_on [NumJobs][1 << StepW];
+  prog_query_t     query_q;
+
+  // the engine asks only for the progress of a producer that one of its
+  // steps waits on
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (waits_on[j, p]) waits_on[j][p] = 0;
+    end else if (prog_query != query_q) begin
+      check(waits_on[prog_query.job][prog_query.step] != 0, $sformatf(
+            "producer query of job %0d step %0d names a step that waits on it",
+            prog_query.job, prog_query.step));
+    end
+    query_q <= prog_query;
+  end
+
   always @(posedge clk) begin
     busy_q <= busy;
     if (rst_n) begin
@@ -669,6 +686,7 @@ module tb_vz_store;
   // the command is driven and its ready sampled away from the clock edge,
   // so that back-to-back steps never race the edge
   task automatic send_step(input tb_step_t s);
+    if (s.has_prod && !s.sync_whole) waits_on[s.job][s.producer]++;
     @(negedge clk);
     step_cmd   = make_cmd(s);
     step_valid = 1'b1;
@@ -684,6 +702,7 @@ module tb_vz_store;
   task automatic wait_idle(input int job);
     repeat (4) @(posedge clk);
     while (busy[job]) @(posedge clk);
+    foreach (waits_on[job][p]) waits_on[job][p] = 0;
     repeat (2) @(posedge clk);
   endtask
 

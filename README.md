@@ -193,8 +193,11 @@ with its reason.
   no buffer. While port 3 has no free tracker the constant burst waits at the
   end of the shared burst pipeline and the other streams issue nothing until
   it is placed.
-* The store engine runs one STORE step at a time, so a limb-synced STORE of
-  one job holds back another job's STOREs until it finishes.
+* A STORE step that is ready but waits for its turn in the store engine's
+  rotation counts as running for its job's watchdog, because the engine
+  reports the start when the step takes its record. Beside ready STOREs of
+  many other jobs at a large log N it waits up to one limb of each of them,
+  which the default budget does not cover.
 * Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
