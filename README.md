@@ -193,6 +193,9 @@ with its reason.
   no buffer. While port 3 has no free tracker the constant burst waits at the
   end of the shared burst pipeline and the other streams issue nothing until
   it is placed.
+* Mutants M78 and M80 of the store engine survive `test-store` and are
+  listed in `dv/mutants/known_survivors.tsv`; both look equivalent but have
+  no eqy proof yet.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
