@@ -376,6 +376,7 @@ module vz_cov_aut_step (
   default disable iff (!rst_ni);
 
   // verilog_format: off
+  c_aut_step_taken:      cover property (valid_i && ready_i);
   c_aut_step_queue_full: cover property (valid_i && !ready_i);
   // verilog_format: on
 
@@ -441,6 +442,91 @@ module vz_cov_load_key (
 
   // verilog_format: off
   c_load_key_refill: cover property (refill_i);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
+// Load contexts: every LOAD context running, the key stream held at its
+// window, constant blocks for both consumers
+// =============================================================================
+
+module vz_cov_load_ctx (
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic [3:0] ctx_idle_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_load_ctx_all_busy: cover property (ctx_idle_i == '0);
+  // verilog_format: on
+
+endmodule
+
+module vz_cov_load_key_window (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic held_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_load_key_window_held: cover property (held_i);
+  // verilog_format: on
+
+endmodule
+
+// request 0 is the vector unit's, request 1 the conversion unit's
+module vz_cov_load_const (
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic [1:0] valid_i,
+  input logic [1:0] ready_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_load_const_vmu:  cover property (valid_i[0] && ready_i[0]);
+  c_load_const_bcu:  cover property (valid_i[1] && ready_i[1]);
+  c_load_const_both: cover property (valid_i == 2'b11);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
+// Store limb entries: a first burst held by the fence or by a full table
+// =============================================================================
+
+module vz_cov_store_issue (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic want_i,
+  input logic first_i,
+  input logic older_i,
+  input logic ent_free_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // verilog_format: off
+  c_store_fence_held:   cover property (want_i && older_i);
+  c_store_entries_full: cover property (want_i && first_i && !ent_free_i);
   // verilog_format: on
 
 endmodule
@@ -725,6 +811,35 @@ bind vz_load_key vz_cov_load_key u_cov_load_key (
   .clk_i   (clk_i),
   .rst_ni  (rst_ni),
   .refill_i(issue_data && (issued_q >= KeyPtrW'(ring_q)))
+);
+
+bind vz_load vz_cov_load_ctx u_cov_load_ctx (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .ctx_idle_i(ctx_idle)
+);
+
+bind vz_load_key vz_cov_load_key_window u_cov_load_key_window (
+  .clk_i (clk_i),
+  .rst_ni(rst_ni),
+  .held_i(active && (cur_limb_q < req_q.limbs) && (cur_limb_q < open_ptr_q) && !at_trailer &&
+          (issued_q >= limit_q))
+);
+
+bind vz_load_const vz_cov_load_const u_cov_load_const (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .valid_i({const_req_i[1].valid, const_req_i[0].valid}),
+  .ready_i(const_req_ready_o)
+);
+
+bind vz_store_issue vz_cov_store_issue u_cov_store_issue (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .want_i    (act_valid_i && cand_valid_i && !stop && (cand_i.kind != KindTrailer)),
+  .first_i   (cand_i.first),
+  .older_i   (older_i),
+  .ent_free_i(ent_free_i)
 );
 
 bind vz_bcu_ctrl vz_cov_bcu_const u_cov_bcu_const (

@@ -79,6 +79,26 @@ module tb_vz_top;
   // Fault injection into RAMs and the NTT datapath
   // ===========================================================================
 
+  // The forces hold bit 3 high and bit 4 low. Whatever the word held, the
+  // change is 8, 16 or 24, never a multiple of 127, so the forced word misses
+  // the residue carried beside it exactly when the force changed it. A word is
+  // counted at the falling edge before the rising edge that takes it, and not
+  // in the last forced cycle, whose release comes before that edge.
+  function automatic bit stuck_changes(logic [WordW-1:0] value, logic [ResW-1:0] res);
+    logic [WordW-1:0] stuck = value;
+    stuck[3] = 1'b1;
+    stuck[4] = 1'b0;
+    return vz_res127(stuck) != res;
+  endfunction
+
+  // the same for a lane accumulator, whose value is hi * 2^32 + lo
+  function automatic bit acc_changes(logic [63:0] lo, logic [63:0] hi, logic [ResW-1:0] res);
+    logic [63:0] stuck = lo;
+    stuck[3] = 1'b1;
+    stuck[4] = 1'b0;
+    return ((hi % 127) * 16 + stuck % 127) % 127 != 64'(res);
+  endfunction
+
   // scratchpad words are poked between clock edges, by the bank that owns them
   for (genvar b = 0; b < NumBanks; b++) begin : g_spad_poke
     always @(negedge clk) begin
@@ -110,12 +130,30 @@ module tb_vz_top;
   end
 
   // The partial sum of the result rows is held at zero, so the sum check sees
-  // the words change after the butterflies and their residue checks.
+  // the words change after the butterflies and their residue checks. The
+  // register's own value is followed beside the force, and a cycle counts as
+  // injected when the tree passes a sum on that was not zero.
+  logic [WordW+5:0] sum2_real;
+  bit               sum_forcing = 1'b0;
   always @(negedge clk) begin
     if (sum_force_cycles != 0) begin
+      if (!sum_forcing) sum2_real = dut.u_ntt.u_sum.gen_tree[1].sum2_q;
+      sum_forcing = 1'b1;
       force dut.u_ntt.u_sum.gen_tree[1].sum2_q = '0;
+      if (sum_force_cycles > 1 && dut.u_ntt.u_sum.gen_tree[1].valid_q[2] && sum2_real != '0) begin
+        sum_injected++;
+      end
+      if (dut.u_ntt.u_sum.gen_tree[1].valid_q[1]) begin
+        sum2_real = (WordW+6)'(dut.u_ntt.u_sum.gen_tree[1].sum1_q[0])
+                  + (WordW+6)'(dut.u_ntt.u_sum.gen_tree[1].sum1_q[1])
+                  + (WordW+6)'(dut.u_ntt.u_sum.gen_tree[1].sum1_q[2])
+                  + (WordW+6)'(dut.u_ntt.u_sum.gen_tree[1].sum1_q[3]);
+      end
       sum_force_cycles--;
-      if (sum_force_cycles == 0) release dut.u_ntt.u_sum.gen_tree[1].sum2_q;
+      if (sum_force_cycles == 0) begin
+        release dut.u_ntt.u_sum.gen_tree[1].sum2_q;
+        sum_forcing = 1'b0;
+      end
     end
   end
 
@@ -128,9 +166,17 @@ module tb_vz_top;
     bfly_value_q <= WordW'(dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value);
   end
 
-  // one last-stage adder output of the second column is held wrong
+  // One last-stage adder output of the second column is held wrong. A cycle
+  // counts as injected when a forward result is taken whose held bits differ,
+  // which shows as a value that no longer matches its predicted residue.
   always @(negedge clk) begin
     if (bfly_force_cycles != 0) begin
+      if (bfly_force_cycles > 1 && dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.mul_valid
+          && dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.op_post_i == vz_ntt_pkg::BfFwd
+          && stuck_changes(dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value,
+                           dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.res)) begin
+        bfly_injected++;
+      end
       force dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[3] = 1'b1;
       force dut.u_ntt.u_col2.gen_bfly[ForcedBfly].u_bfly.fwd_sum.value[4] = 1'b0;
       bfly_force_cycles--;
@@ -149,6 +195,11 @@ module tb_vz_top;
   // one lane register of the vector unit, after its residue was predicted, is held wrong
   always @(negedge clk) begin
     if (lane_force_cycles != 0) begin
+      if (lane_force_cycles > 1 && dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_valid_q
+          && stuck_changes(dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value,
+                           dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.res)) begin
+        lane_injected++;
+      end
       force dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value[3] = 1'b1;
       force dut.u_vmu.gen_lane[ForcedLane].u_lane.pre_a_q.value[4] = 1'b0;
       lane_force_cycles--;
@@ -304,21 +355,53 @@ module tb_vz_top;
     end
   end
 
-  // one word lane after the residue was taken at the read
+  // One word lane after the residue was taken at the read. The word network
+  // carries no residue, so the bit the register would hold is followed beside
+  // the force, and a valid row whose bit was zero counts as injected.
+  logic aut_bit_real;
+  bit   aut_forcing = 1'b0;
   always @(negedge clk) begin
     if (unit_force_cycles[ProbeAut] != 0) begin
+      if (!aut_forcing) aut_bit_real = dut.u_aut.u_word_net.gen_level[6].gen_reg.data_q[37][9];
+      aut_forcing = 1'b1;
       force dut.u_aut.u_word_net.gen_level[6].gen_reg.data_q[37][9] = 1'b1;
+      if (unit_force_cycles[ProbeAut] > 1 && dut.u_aut.u_word_net.gen_level[6].gen_reg.valid_q
+          && !aut_bit_real) begin
+        unit_injected[ProbeAut]++;
+      end
+      if (dut.u_aut.u_word_net.lv_valid[6]) begin
+        aut_bit_real = dut.u_aut.u_word_net.gen_level[6].mux[37][9];
+      end
       unit_force_cycles[ProbeAut]--;
       if (unit_force_cycles[ProbeAut] == 0) begin
         release dut.u_aut.u_word_net.gen_level[6].gen_reg.data_q[37][9];
+        aut_forcing = 1'b0;
       end
     end
   end
 
-  // low accumulator word of one multiply-accumulate lane, or its operand
-  // register after the residue was taken at the read
+  // Low accumulator word of one multiply-accumulate lane, or its operand
+  // register after the residue was taken at the read. A cycle counts as
+  // injected when the register is taken (by the multipliers, the next
+  // accumulation or the reduction) with its held bits differing, which shows
+  // as a value that no longer matches the residue carried beside it.
   always @(negedge clk) begin
     if (unit_force_cycles[ProbeBcu] != 0) begin
+      if (unit_force_cycles[ProbeBcu] > 1 && unit_force_site[ProbeBcu] == SiteOperand) begin
+        if ((dut.u_bcu.gen_lane[5].u_mac.scale_en_i || dut.u_bcu.gen_lane[5].u_mac.mul_en_i)
+            && stuck_changes(dut.u_bcu.gen_lane[5].u_mac.op_q.value,
+                             dut.u_bcu.gen_lane[5].u_mac.op_q.res)) begin
+          unit_injected[ProbeBcu]++;
+        end
+      end else if (unit_force_cycles[ProbeBcu] > 1) begin
+        if ((dut.u_bcu.red_en[0] || (dut.u_bcu.gen_lane[5].u_mac.acc_en_i
+                                     && !dut.u_bcu.gen_lane[5].u_mac.first_i))
+            && acc_changes(64'(dut.u_bcu.gen_lane[5].u_mac.acc_lo_q),
+                           64'(dut.u_bcu.gen_lane[5].u_mac.acc_hi_q),
+                           dut.u_bcu.gen_lane[5].u_mac.acc_res_q)) begin
+          unit_injected[ProbeBcu]++;
+        end
+      end
       if (unit_force_site[ProbeBcu] == SiteOperand) begin
         force dut.u_bcu.gen_lane[5].u_mac.op_q.value[3] = 1'b1;
         force dut.u_bcu.gen_lane[5].u_mac.op_q.value[4] = 1'b0;

@@ -466,6 +466,16 @@ module vz_tb_host
   // End of test
   // ===========================================================================
 
+  // a memory-side injection that never met its burst or beat tested nothing
+  function automatic void check_injections();
+    foreach (injects[i]) begin
+      if (injects[i].fired == 0) begin
+        fail($sformatf("injection %0d (%s at %h) never fired", i, injects[i].kind.name(),
+                       injects[i].addr));
+      end
+    end
+  endfunction
+
   task automatic compare_memory();
     int unsigned shown = 0;
     int unsigned bad = 0;
@@ -767,11 +777,14 @@ module vz_tb_host
         $display("[%0d] butterfly %0d output moves", cycle, ForcedBfly);
       end
       "force_bfly": begin
+        longint unsigned start = bfly_injected;
         void'($sscanf(line, "%s %h %h", cmd, a, b));
         if (b < 64'(NumWatches)) watch_error(int'(b), "butterfly output forced");
         bfly_force_cycles = int'(a);
         while (bfly_force_cycles != 0) @(cb);
-        $display("[%0d] butterfly %0d output forced for %0d cycles", cycle, ForcedBfly, a);
+        $display("[%0d] butterfly %0d output forced for %0d cycles, %0d results changed", cycle,
+                 ForcedBfly, a, bfly_injected - start);
+        if (bfly_injected == start) fail("the butterfly force changed no result that was taken");
       end
       "spad_rows": begin
         void'($sscanf(line, "%s %h", cmd, a));
@@ -791,6 +804,7 @@ module vz_tb_host
         end
       end
       "unit_force": begin
+        longint unsigned start;
         // the site is optional and only the conversion probe has a second one
         d = 64'(SiteFirst);
         void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
@@ -801,10 +815,15 @@ module vz_tb_host
         end else begin
           if (c < 64'(NumWatches)) watch_error(int'(c), $sformatf("probe %0d forced", a));
           probes_armed = 1'b1;
+          start = unit_injected[int'(a)];
           unit_force_site[int'(a)] = int'(d);
           unit_force_cycles[int'(a)] = int'(b);
           while (unit_force_cycles[int'(a)] != 0) @(cb);
-          $display("[%0d] probe %0d datapath forced for %0d cycles", cycle, a, b);
+          $display("[%0d] probe %0d datapath forced at site %0d for %0d cycles, %0d words changed",
+                   cycle, a, d, b, unit_injected[int'(a)] - start);
+          if (unit_injected[int'(a)] == start) begin
+            fail($sformatf("the force of probe %0d site %0d changed no word that was taken", a, d));
+          end
         end
       end
       "unit_active": begin
@@ -848,10 +867,13 @@ module vz_tb_host
         $display("[%0d] rows reach the vector lanes", cycle);
       end
       "force_lane": begin
+        longint unsigned start = lane_injected;
         void'($sscanf(line, "%s %h", cmd, a));
         lane_force_cycles = int'(a);
         while (lane_force_cycles != 0) @(cb);
-        $display("[%0d] vector lane %0d register forced for %0d cycles", cycle, ForcedLane, a);
+        $display("[%0d] vector lane %0d register forced for %0d cycles, %0d words changed", cycle,
+                 ForcedLane, a, lane_injected - start);
+        if (lane_injected == start) fail("the vector lane force changed no word that was taken");
       end
       "mod_flip": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
@@ -861,11 +883,14 @@ module vz_tb_host
       end
       "sum_force": begin
         longint unsigned start = sum_rows;
+        longint unsigned injected = sum_injected;
         void'($sscanf(line, "%s %h", cmd, a));
         while (sum_rows == start) @(cb);
         sum_force_cycles = int'(a);
         while (sum_force_cycles != 0) @(cb);
-        $display("[%0d] transform result sum held at zero for %0d cycles", cycle, a);
+        $display("[%0d] transform result sum held at zero for %0d cycles, %0d sums changed", cycle,
+                 a, sum_injected - injected);
+        if (sum_injected == injected) fail("the sum force changed no partial sum that was taken");
       end
       "aut_drop": begin
         void'($sscanf(line, "%s %h", cmd, a));
@@ -999,6 +1024,7 @@ module vz_tb_host
       rst_no = 1'b1;
       @(cb);
       run_script({dir, "/script.txt"});
+      check_injections();
       compare_memory();
       test_done = 1'b1;
     end

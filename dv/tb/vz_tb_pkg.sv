@@ -229,6 +229,12 @@ package vz_tb_pkg;
   longint unsigned sum_rows = 0;
   int unsigned     aut_drop_rows = 0;
   longint unsigned bfly_changes = 0;
+
+  // words that a force changed while the design took them
+  longint unsigned bfly_injected = 0;
+  longint unsigned lane_injected = 0;
+  longint unsigned sum_injected = 0;
+  longint unsigned unit_injected[NumProbes] = '{default: 0};
   bit              test_done = 1'b0;
   bit              powered = 1'b0;
 

@@ -315,14 +315,75 @@ module tb_vz_aut;
     end
   endtask
 
+  // Forced network registers carry no residue of their own, so the bits a
+  // register would hold are followed beside the force from the values it
+  // loads. A valid row counts as injected when the forced bits differ, and
+  // the last cycle, whose release comes before the taking edge, is left out.
+  typedef enum int {
+    SiteWordBit,
+    SiteWordSel,
+    SiteResSel
+  } net_site_e;
+
+  task automatic hold_net_force(input net_site_e site, input int unsigned cycles,
+                                output longint unsigned injected);
+    logic [1:0] real_bits;
+    bit         known;
+    bit         valid;
+    bit         differs;
+    injected = 0;
+    known    = 1'b0;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      unique case (site)
+        SiteWordBit: begin
+          valid   = dut.u_word_net.gen_level[6].gen_reg.valid_q;
+          differs = !real_bits[0];
+        end
+        SiteWordSel: begin
+          valid   = dut.u_word_net.gen_level[6].gen_reg.valid_q;
+          differs = !real_bits[0];
+        end
+        default: begin
+          valid   = dut.u_res_net.gen_level[2].gen_reg.valid_q;
+          differs = real_bits[0] || !real_bits[1];
+        end
+      endcase
+      if (known && valid && differs && (c + 1 < cycles)) injected++;
+      unique case (site)
+        SiteWordBit: begin
+          if (dut.u_word_net.lv_valid[6]) begin
+            real_bits = {1'b0, dut.u_word_net.gen_level[6].mux[37][9]};
+            known     = 1'b1;
+          end
+        end
+        SiteWordSel: begin
+          if (dut.u_word_net.lv_valid[6]) begin
+            real_bits = {1'b0, dut.u_word_net.lv_sel[6][8]};
+            known     = 1'b1;
+          end
+        end
+        default: begin
+          if (dut.u_res_net.lv_valid[2]) begin
+            real_bits = {dut.u_res_net.lv_sel[2][3], dut.u_res_net.lv_sel[2][5]};
+            known     = 1'b1;
+          end
+        end
+      endcase
+      @(posedge clk);
+    end
+  endtask
+
   // a stuck bit on a word inside the word network
   task automatic case_word_bit();
-    int unsigned errs_before;
+    int unsigned     errs_before;
+    longint unsigned injected;
     errs_before = err_count;
     start_faulty("rand13", 8);
     force dut.u_word_net.gen_level[6].gen_reg.data_q[37][9] = 1'b1;
-    repeat (30) @(posedge clk);
+    hold_net_force(SiteWordBit, 30, injected);
     release dut.u_word_net.gen_level[6].gen_reg.data_q[37][9];
+    check_injected(injected, "stuck bit in the word network");
     wait_event(errs_before);
     fault_retry("stuck bit in the word network", 8, CauseResidue, errs_before);
   endtask
@@ -331,26 +392,30 @@ module tb_vz_aut;
   // goes to the lane 64 away, a permutation that keeps the row's sum, which
   // only the residue network's separate control shows.
   task automatic case_word_swap();
-    int unsigned errs_before;
+    int unsigned     errs_before;
+    longint unsigned injected;
     errs_before = err_count;
     start_faulty("pow12", 9);
     force dut.u_word_net.gen_level[6].gen_reg.sel_q[8] = 1'b1;
-    repeat (40) @(posedge clk);
+    hold_net_force(SiteWordSel, 40, injected);
     release dut.u_word_net.gen_level[6].gen_reg.sel_q[8];
+    check_injected(injected, "wrong rotation select");
     wait_event(errs_before);
     fault_retry("words swapped by a wrong rotation select", 9, CauseResidue, errs_before);
   endtask
 
   // the same in the residue network: a power-of-5 select forced off
   task automatic case_res_swap();
-    int unsigned errs_before;
+    int unsigned     errs_before;
+    longint unsigned injected;
     errs_before = err_count;
     start_faulty("neg12", 10);
     force dut.u_res_net.gen_level[2].gen_reg.sel_q[5] = 1'b0;
     force dut.u_res_net.gen_level[2].gen_reg.sel_q[3] = 1'b1;
-    repeat (40) @(posedge clk);
+    hold_net_force(SiteResSel, 40, injected);
     release dut.u_res_net.gen_level[2].gen_reg.sel_q[5];
     release dut.u_res_net.gen_level[2].gen_reg.sel_q[3];
+    check_injected(injected, "wrong power select");
     wait_event(errs_before);
     fault_retry("residues permuted by a wrong power select", 10, CauseResidue, errs_before);
   endtask
@@ -366,6 +431,7 @@ module tb_vz_aut;
       @(negedge clk);
       t++;
     end
+    check_injected(longint'(dut.u_obuf.head_valid_q && !dut.u_obuf.head_drop), "lost result row");
     force dut.u_obuf.head_drop = 1'b1;
     @(negedge clk);
     release dut.u_obuf.head_drop;
@@ -380,6 +446,8 @@ module tb_vz_aut;
     start_faulty("rand13", 13);
     poison_next = 1'b1;
     wait_event(errs_before);
+    check_injected(longint'(!poison_next), "poisoned read");
+    poison_next = 1'b0;
     fault_retry("poisoned read", 13, CauseSpadDed, errs_before);
   endtask
 

@@ -500,15 +500,66 @@ module tb_vz_bcu;
     check(ok && (bad == 0), "constant double error: the next attempt completes");
   endtask
 
+  // Words the lane forces changed while the lane took them. The accumulator
+  // is checked against the residue accumulated beside it (its value is
+  // hi * 2^32 + lo). The quotient and remainder registers carry no residue,
+  // so the bits they would hold are followed from the values they load. The
+  // last cycle, whose release comes before the taking edge, is left out.
+  task automatic hold_lane_force(input int unsigned which, input int unsigned cycles,
+                                 output longint unsigned injected);
+    logic [1:0]  real_bits;
+    bit          known;
+    bit          taken;
+    logic [63:0] stuck;
+    injected = 0;
+    known    = 1'b0;
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      unique case (which)
+        0: begin
+          stuck    = 64'(dut.gen_lane[5].u_mac.acc_lo_q);
+          stuck[3] = 1'b1;
+          stuck[4] = 1'b0;
+          taken    = dut.red_en[0] ||
+                     (dut.gen_lane[5].u_mac.acc_en_i && !dut.gen_lane[5].u_mac.first_i);
+          if (taken && (c + 1 < cycles) &&
+              (((64'(dut.gen_lane[5].u_mac.acc_hi_q) % 127) * 16 + stuck % 127) % 127 !=
+               64'(dut.gen_lane[5].u_mac.acc_res_q))) begin
+            injected++;
+          end
+        end
+        1: begin
+          if (known && dut.red_en[8] && (real_bits != 2'b01) && (c + 1 < cycles)) injected++;
+          if (dut.red_en[7]) begin
+            real_bits = 2'(dut.gen_lane[37].u_reduce.quot_sum >> 3);
+            known     = 1'b1;
+          end
+        end
+        default: begin
+          if (known && dut.gen_lane[60].u_mac.u_modmul.valid_q[5] && (real_bits != 2'b01) &&
+              (c + 1 < cycles)) begin
+            injected++;
+          end
+          if (dut.gen_lane[60].u_mac.u_modmul.valid_q[4]) begin
+            real_bits = dut.gen_lane[60].u_mac.u_modmul.r_sel[3:2];
+            known     = 1'b1;
+          end
+        end
+      endcase
+      @(posedge clk);
+    end
+  endtask
+
   // stuck bits in a lane: accumulator, reduction and scaling multiplier
   task automatic case_fault(input int unsigned which);
-    run_t        run;
-    bit          ok;
-    bit          seen;
-    int unsigned bad;
-    int unsigned errs_before;
-    int unsigned t;
-    string       what;
+    run_t            run;
+    bit              ok;
+    bit              seen;
+    int unsigned     bad;
+    int unsigned     errs_before;
+    int unsigned     t;
+    string           what;
+    longint unsigned injected;
     load_case(which == 2 ? "ext_12_12" : "lc");
     clear_job(11 + which);
     run = make_run(11 + which, 0);
@@ -540,7 +591,7 @@ module tb_vz_bcu;
         force dut.gen_lane[60].u_mac.u_modmul.s6_r[3] = 1'b0;
       end
     endcase
-    repeat (40) @(posedge clk);
+    hold_lane_force(which, 40, injected);
     unique case (which)
       0: begin
         release dut.gen_lane[5].u_mac.acc_lo_q[3];
@@ -555,6 +606,7 @@ module tb_vz_bcu;
         release dut.gen_lane[60].u_mac.u_modmul.s6_r[3];
       end
     endcase
+    check_injected(injected, $sformatf("%s fault", what));
     settle_abort(11 + which, ok);
     check(
         seen && ok && (err_count == errs_before + 1) && (last_err.job == JobW'(11 + which)) &&
@@ -664,6 +716,7 @@ module tb_vz_bcu;
     run_t        run;
     bit          ok;
     int unsigned errs_before;
+    longint unsigned ded_before;
     load_case("ext_12_1");
     clear_job(15);
     run = make_run(15, 0);
@@ -673,6 +726,8 @@ module tb_vz_bcu;
     repeat (300) @(posedge clk);
     poison_next = 1'b1;
     settle_abort(15, ok);
+    check_injected(longint'(!poison_next), "poisoned read");
+    poison_next = 1'b0;
     check(
         ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
           (limbs_done[15][0] == 0),
@@ -680,10 +735,12 @@ module tb_vz_bcu;
     clear_job(16);
     run = make_run(16, 0);
     put_case(run);
+    ded_before = mod_ded_lookups;
     mod_ded_inject[cf_first] = 1'b1;
     send_step(run);
     settle_abort(16, ok);
     mod_ded_inject[cf_first] = 1'b0;
+    check_injected(mod_ded_lookups - ded_before, "modulus double error");
     check(
         ok && (err_count == errs_before + 2) && (last_err.cause == CauseModDed) &&
           (last_err.detail[5:0] == ModIdxW'(cf_first)) && (limbs_done[16][0] == 0),

@@ -142,6 +142,13 @@ int unsigned                     abort_timer       [  NumJobs];
 
 assign prog_count = LimbW'(limbs_done[prog_query.job][prog_query.step]);
 
+// lookups answered with the injected double error
+longint unsigned mod_ded_lookups = 0;
+
+always @(posedge clk) begin
+  if (mod_req.valid && mod_ded_inject[mod_req.index]) mod_ded_lookups++;
+end
+
 always @(posedge clk) begin
   mod_rsp.valid           <= mod_req.valid;
   mod_rsp.ded             <= mod_req.valid && mod_ded_inject[mod_req.index];
@@ -208,6 +215,23 @@ task automatic check(input bit ok, input string what);
     failed++;
     $display("[%0d] FAIL %s", cycle, what);
   end
+endtask
+
+// A force holds bit b high and bit b+1 low. The change is a power of two,
+// never a multiple of 127, so the forced word misses the residue carried
+// beside it exactly when the force changed it.
+function automatic bit stuck_changes(input logic [WordW-1:0] value, input logic [ResW-1:0] res,
+                                     input int unsigned b);
+  logic [WordW-1:0] stuck;
+  stuck        = value;
+  stuck[b]     = 1'b1;
+  stuck[b+1]   = 1'b0;
+  return vz_res127(stuck) != res;
+endfunction
+
+// a force that changed nothing the unit took has tested nothing
+task automatic check_injected(input longint unsigned injected, input string what);
+  check(injected != 0, $sformatf("%s: the force changed %0d words the unit took", what, injected));
 endtask
 
 // present a step command until the unit takes it

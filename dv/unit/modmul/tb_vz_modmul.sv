@@ -584,6 +584,10 @@ module tb_vz_modmul;
     for (int unsigned s = 0; s < NumSites; s++) begin
       $display("  %-32s %4d of %4d flagged", site_name(s), site_flagged[s], site_changed[s]);
     end
+    // a site whose flips never reached a result has not been tested
+    for (int unsigned s = 0; s < NumSites; s++) begin
+      check(site_changed[s] != 0, $sformatf("faults at %s changed a result", site_name(s)));
+    end
     $display("fault injection: %0d of %0d faults that changed the output were flagged",
              faults_flagged, faults_changed);
     $display("fault injection: %0d of %0d wrong results flagged, %0d correct results flagged",

@@ -279,6 +279,7 @@ module tb_vz_ntt;
     bit seen_last;
     int unsigned errs_before;
     int unsigned t;
+    longint unsigned injected;
     load_case("flt12");
     clear_job(8);
     errs_before = err_count;
@@ -293,9 +294,21 @@ module tb_vz_ntt;
     end
     force dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[3] = 1'b1;
     force dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[4] = 1'b0;
-    repeat (40) @(posedge clk);
+    // forward results taken with the forced bits changed, the release cycle left out
+    injected = 0;
+    for (int unsigned c = 0; c < 40; c++) begin
+      @(negedge clk);
+      if ((c + 1 < 40) && dut.u_col2.gen_bfly[5].u_bfly.mul_valid &&
+          (dut.u_col2.gen_bfly[5].u_bfly.op_post_i == vz_ntt_pkg::BfFwd) &&
+          stuck_changes(dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value,
+                        dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.res, 3)) begin
+        injected++;
+      end
+      @(posedge clk);
+    end
     release dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[3];
     release dut.u_col2.gen_bfly[5].u_bfly.fwd_sum.value[4];
+    check_injected(injected, "last-stage adder fault");
     settle_abort(8, ok);
     check(
         seen_last && (err_count == errs_before + 1) && (last_err.job == JobW'(8)) &&
@@ -426,6 +439,7 @@ module tb_vz_ntt;
   task automatic case_ded();
     bit ok;
     int unsigned errs_before;
+    longint unsigned ded_before;
     load_case("fwd12");
     clear_job(15);
     errs_before = err_count;
@@ -435,15 +449,19 @@ module tb_vz_ntt;
     repeat (300) @(posedge clk);
     poison_next = 1'b1;
     settle_abort(15, ok);
+    check_injected(longint'(!poison_next), "poisoned read");
+    poison_next = 1'b0;
     check(
         ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
           (limbs_done[15][0] == 0),
         "poisoned read reported as SPAD_DED");
     clear_job(16);
+    ded_before = mod_ded_lookups;
     mod_ded_inject[0] = 1'b1;
     send_step(16, 0, 0, 12, 0, 0, 1, 0, 1, 2, 3, 0, 0, 0);
     settle_abort(16, ok);
     mod_ded_inject[0] = 1'b0;
+    check_injected(mod_ded_lookups - ded_before, "modulus double error");
     check(
         ok && (err_count == errs_before + 2) && (last_err.cause == CauseModDed) &&
           (limbs_done[16][0] == 0),

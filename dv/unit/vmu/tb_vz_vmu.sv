@@ -714,6 +714,7 @@ module tb_vz_vmu;
     bit ok;
     int unsigned errs_before;
     int unsigned t;
+    longint unsigned injected;
     c = load_case("add12");
     r = place(c, 28, 0, 0);
     clear_job(28);
@@ -727,9 +728,20 @@ module tb_vz_vmu;
     end
     force dut.gen_lane[37].u_lane.pre_a_q.value[3] = 1'b1;
     force dut.gen_lane[37].u_lane.pre_a_q.value[4] = 1'b0;
-    repeat (40) @(posedge clk);
+    // lane words taken with the forced bits changed, the release cycle left out
+    injected = 0;
+    for (int unsigned cy = 0; cy < 40; cy++) begin
+      @(negedge clk);
+      if ((cy + 1 < 40) && dut.gen_lane[37].u_lane.pre_valid_q &&
+          stuck_changes(dut.gen_lane[37].u_lane.pre_a_q.value,
+                        dut.gen_lane[37].u_lane.pre_a_q.res, 3)) begin
+        injected++;
+      end
+      @(posedge clk);
+    end
     release dut.gen_lane[37].u_lane.pre_a_q.value[3];
     release dut.gen_lane[37].u_lane.pre_a_q.value[4];
+    check_injected(injected, "lane adder fault");
     settle_abort(28, ok);
     check(
         ok && (err_count == errs_before + 1) && (last_err.job == JobW'(28)) &&
@@ -750,6 +762,7 @@ module tb_vz_vmu;
     vrun r;
     bit ok;
     int unsigned errs_before;
+    longint unsigned injected;
     c = load_case("mac12");
     r = place(c, 29, 0, 0);
     clear_job(29);
@@ -759,9 +772,20 @@ module tb_vz_vmu;
     repeat (120) @(posedge clk);
     force dut.gen_lane[90].u_lane.acc_sum.value[5] = 1'b1;
     force dut.gen_lane[90].u_lane.acc_sum.value[6] = 1'b0;
-    repeat (30) @(posedge clk);
+    // sums taken with the forced bits changed, the release cycle left out
+    injected = 0;
+    for (int unsigned cy = 0; cy < 30; cy++) begin
+      @(negedge clk);
+      if ((cy + 1 < 30) && dut.gen_lane[90].u_lane.mul_valid &&
+          stuck_changes(dut.gen_lane[90].u_lane.acc_sum.value,
+                        dut.gen_lane[90].u_lane.acc_sum.res, 5)) begin
+        injected++;
+      end
+      @(posedge clk);
+    end
     release dut.gen_lane[90].u_lane.acc_sum.value[5];
     release dut.gen_lane[90].u_lane.acc_sum.value[6];
+    check_injected(injected, "lane accumulator fault");
     settle_abort(29, ok);
     check(
         ok && (err_count == errs_before + 1) && (last_err.job == JobW'(29)) &&
@@ -775,6 +799,7 @@ module tb_vz_vmu;
     vrun r;
     bit ok;
     int unsigned errs_before;
+    longint unsigned ded_before;
     c = load_case("mul12");
     r = place(c, 30, 0, 0);
     clear_job(30);
@@ -784,16 +809,20 @@ module tb_vz_vmu;
     repeat (60) @(posedge clk);
     poison_next = 1'b1;
     settle_abort(30, ok);
+    check_injected(longint'(!poison_next), "poisoned read");
+    poison_next = 1'b0;
     check(
         ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
           (last_err.job == JobW'(30)),
         "poisoned read reported as SPAD_DED");
     r.job = 31;
     clear_job(31);
+    ded_before = mod_ded_lookups;
     mod_ded_inject[1] = 1'b1;
     send_step(r);
     settle_abort(31, ok);
     mod_ded_inject[1] = 1'b0;
+    check_injected(mod_ded_lookups - ded_before, "modulus double error");
     check(
         ok && (err_count == errs_before + 2) && (last_err.cause == CauseModDed) &&
           (last_err.limb == LimbW'(1)) && (limbs_done[31][0] <= 1),
