@@ -167,20 +167,22 @@ Cover points
 The cover points of the test plan are the cover properties of
 ``dv/cov/cov_points.sv``, bound into the design and the top-level testbench
 and listed with their conditions and tests in ``dv/cov/coverpoints.txt``. A
-point passes only when the test named for it hits it. The result per group
-is listed below.
+point passes only when the test named for it hits it. The plan holds 109
+points in the groups below. The hit counts are those of the last complete
+run of ``make coverage``, which had 99 points. The ten points added since
+then have not yet been measured by a complete run.
 
-.. list-table:: Cover points hit by make coverage
+.. list-table:: Cover points of the test plan and the last complete make coverage
    :header-rows: 1
 
    * - Group
      - Points
      - Hit
-     - Missed
+     - Missed or not measured
    * - Error causes in a completion or fault record
      - 23
-     - 19
-     - NTT_SUM, AUT_SUM, SCRUB_DED, MOD_DED
+     - 23
+     -
    * - Completion status codes
      - 4
      - 4
@@ -197,15 +199,26 @@ is listed below.
      - 5
      - 5
      -
-   * - Vector and conversion opcodes in their unit tests
+   * - Vector, automorphism and conversion steps in their unit tests
+     - 10
      - 9
-     - 9
-     -
+     - c_aut_step_taken (not measured)
    * - Key-ring reads held for an unlanded burst, key-ring slots refilled,
-       conversion constant block landed
+       key stream held at its window, conversion constant block landed
+     - 4
      - 3
-     - 3
-     -
+     - c_load_key_window_held (not measured)
+   * - All four LOAD contexts running, constant blocks taken for the vector
+       and for the conversion unit, both units requesting at once
+     - 4
+     - 0
+     - c_load_ctx_all_busy, c_load_const_vmu, c_load_const_bcu,
+       c_load_const_both (not measured)
+   * - First burst of a limb held by the store fence or by a full table of
+       limb entries
+     - 2
+     - 0
+     - c_store_fence_held, c_store_entries_full (not measured)
    * - Automorphism and conversion unit error events
      - 7
      - 7
@@ -216,8 +229,8 @@ is listed below.
      -
    * - Full rings, job table, fault-record queue and step queues
      - 10
-     - 10
-     -
+     - 9
+     - c_job_table_full
    * - Abort with AR or AW held
      - 2
      - 2
@@ -227,18 +240,106 @@ is listed below.
      - 2
      -
    * - Total
-     - 99
-     - 95
-     - 4
+     - 109
+     - 98
+     - 11
 
-No top-level case reported NTT_SUM, AUT_SUM, SCRUB_DED or MOD_DED in that
-run. The cases errors:ntt_sum, errors:aut_sum, ecc:mod_double and
-ecc:scrub_double were added after it. Each was run on the coverage build
-alone and hit its point, and a later complete run of ``make coverage``
-(inside ``.ci/run``) hit 98 of 99 points, the miss being
-c_job_table_full in lifecycle:lc7_entry_reuse, which failed there on a load
-write-client change that was then taken out of the design.
+The four causes that no top-level case reported in the first complete run
+(NTT_SUM, AUT_SUM, SCRUB_DED and MOD_DED) each have a case that makes the
+error happen: errors:ntt_sum holds a partial sum of the result-row sum tree
+at zero, errors:aut_sum drops one automorphism result row, ecc:scrub_double
+places a double error where only the scrubber reads it, and ecc:mod_double
+flips two bits of a modulus-table entry. The load engine's step queue is
+seen full by the test-load case that sends seven steps back to back, which
+fails unless a step was held. Each of these hit its point in the last
+complete run of ``make coverage`` (inside ``.ci/run``), whose one miss was
+c_job_table_full in lifecycle:lc7_entry_reuse. That case failed there on a
+load write-client change that was then taken out of the design, and it
+passes in ``make test-top`` on the present design.
+
+The points added since that run cover the automorphism unit's accepted
+steps, the LOAD contexts, the key stream held at released plus ring size,
+the constant context serving each of its two consumers and both at once,
+and the store's limb entries (a new attempt's first burst held by the fence
+while the old attempt has writes outstanding, and a first burst held with
+every limb entry in use). They name ``test-top`` where no single case is
+written for them, so any top-level case may hit them.
 ``dv/cov/known_misses.txt`` is empty.
+
+Forced faults
+=============
+
+A case that forces a datapath signal or injects a memory-side fault counts
+the events that actually reached the design, and it fails when the count is
+zero, so a force that misses its target cannot pass as a detected fault.
+Forces hold one bit high and the next bit low. Where the forced word
+carries a residue beside it, an event is a cycle in which the word is taken
+with a value that no longer matches that residue. A change by a power of
+two is never a multiple of 127, so this is exactly a cycle in which the
+force changed the word. Registers without a residue are followed beside the
+force from the values they load. The cycle of the release is not counted,
+because the release comes before the edge that would take the word. The
+count is printed beside the force in the simulation log.
+
+The forced sites and what each counts are listed below.
+
+.. list-table:: Forced-fault sites and the events they count
+   :header-rows: 1
+
+   * - Site
+     - Cases
+     - Counted event
+   * - NTT second column, butterfly 5, forward sum bits 3 and 4
+     - lifecycle:lc1_dispatch_abort, lifecycle:lc3_late_slverr,
+       abort:decerr_flood, test-ntt
+     - forward result taken with its residue broken
+   * - Vector lane 37, operand register after the residue prediction
+     - vmu:residue_lane, test-vmu
+     - operand taken by the lane multiplier with its residue broken
+   * - Vector lane 90, accumulator sum
+     - test-vmu
+     - sum taken into the accumulator with its residue broken
+   * - Automorphism word network, level 6 register, lane 37 bit 9
+     - aut:fault_retry, bcu:abort_both_aut, test-aut
+     - valid row whose bit was low
+   * - Automorphism word and residue network select registers
+     - test-aut
+     - valid row whose select bits differ from the forced ones
+   * - Automorphism output buffer head popped as dead
+     - errors:aut_sum, test-aut
+     - head row valid when the pop is forced
+   * - Conversion lane 5, accumulator low word
+     - bcu:lane_residue, test-bcu
+     - accumulator taken by the next accumulation or the reduction with its
+       residue broken
+   * - Conversion lane 5, operand register
+     - bcu:abort_both_bcu
+     - operand taken by the scaling multiplier or the product register with
+       its residue broken
+   * - Conversion lane 37 reduction quotient, lane 60 scaling remainder
+     - test-bcu
+     - register taken with its forced bits changed
+   * - NTT result-row sum tree, partial sum held at zero
+     - errors:ntt_sum
+     - non-zero partial sum passed on
+   * - Multiplier internal signals, one bit flipped
+     - test-modmul
+     - every one of the 14 sites changed a result at least once
+   * - Poisoned scratchpad read, modulus double error
+     - test-aut, test-bcu, test-ntt, test-vmu
+     - poisoned read taken, lookup answered with the double error
+   * - Memory-side flips, read and write errors, held B, AW and ARREADY
+     - 62 top-level cases
+     - every injection fired at least once by the end of the case
+
+The conversion-unit case bcu:abort_both_bcu forces the operand register of
+lane 5, which both passes of a BCU_EXT step load for every product, from
+the first conversion read after both units are busy. The abort bound is
+measured from the first error event of either unit, with both units busy
+at the event, no scratchpad read of either unit past 64 cycles, both units
+released from the job, and no new AR or AW of the job past the bound.
+Scratchpad, seed-table, constant-table and modulus-table flips write the
+RAM model directly and cannot miss.
 
 Exclusions
 ==========
@@ -271,6 +372,16 @@ first run before the merge and the report were repeated. The closing line
 was ``coverage: 101 passed, 4 failed``, the four failures being the cover
 points above. The same data reported again after the known-miss list was
 added closes with ``coverage: 106 passed, 0 failed``.
+
+A run of ``make coverage`` on the present tree, with the forced-fault
+counts and the ten new cover points, was started with ``JOBS=3`` and
+``TB_PAR=3`` on a machine shared with other builds at a load average near
+30. Its ``test-common`` and ``test-modmul`` runs passed, the latter with
+the new check that every one of its 14 fault sites changed a result. The
+top-level build had not finished when this report was written. The line
+and branch figures and the cover-point counts above are therefore those of
+the earlier runs, and the new cover points and the top-level forced-fault
+counts have not been measured by a complete run.
 
 The following was not measured:
 
