@@ -378,7 +378,8 @@ counts and the ten new cover points, was started with ``JOBS=3`` and
 ``TB_PAR=3`` on a machine shared with other builds at a load average near
 30. Its ``test-common`` and ``test-modmul`` runs passed, the latter with
 the new check that every one of its 14 fault sites changed a result. The
-top-level build had not finished when this report was written. The line
+top-level build was still compiling after an hour when the run was stopped,
+with no top-level case run and no report. The line
 and branch figures and the cover-point counts above are therefore those of
 the earlier runs, and the new cover points and the top-level forced-fault
 counts have not been measured by a complete run.
