@@ -382,7 +382,11 @@ top-level build was still compiling after an hour when the run was stopped,
 with no top-level case run and no report. The line
 and branch figures and the cover-point counts above are therefore those of
 the earlier runs, and the new cover points and the top-level forced-fault
-counts have not been measured by a complete run.
+counts have not been measured by a complete run. Without coverage,
+``make test-ntt``, ``test-vmu``, ``test-aut`` and ``test-bcu`` passed with
+the forced-fault counts, each force injecting between 3 and 17 faults that
+the unit took. The top-level testbench with the counts passed Verilator's
+lint with the cover points bound, but it was not built or run.
 
 The following was not measured:
 

@@ -231,7 +231,7 @@ endfunction
 
 // a force that changed nothing the unit took has tested nothing
 task automatic check_injected(input longint unsigned injected, input string what);
-  check(injected != 0, $sformatf("%s: the force changed %0d words the unit took", what, injected));
+  check(injected != 0, $sformatf("%s: %0d faults injected and taken by the unit", what, injected));
 endtask
 
 // present a step command until the unit takes it

@@ -161,13 +161,15 @@ with its reason.
   `make test-top`, but coverage has not been rerun on it. Cover points
   listed with a reason in `dv/cov/known_misses.txt` do not fail CI; the list
   is empty.
-* Every forced fault now counts the words it changed and every memory-side
-  injection must fire, or the case fails (doc/coverage.rst, section Forced
-  faults). The unit suites for the multiplier and the common blocks passed
-  with these checks, but the top-level cases, the other unit suites and the
-  ten cover points added with them (automorphism steps, LOAD, key and
-  constant contexts, store limb entries) have not yet been run on them, so
-  the `make test-top` and `make coverage` figures above predate the checks.
+* Every forced fault now counts the faults it injected and every
+  memory-side injection must fire, or the case fails (Coverage Report,
+  section Forced faults). The unit suites of the multiplier, the common
+  blocks and the NTT, vector, automorphism and conversion units passed with
+  these checks (`make test-modmul`, `test-common`, `test-ntt`, `test-vmu`,
+  `test-aut`, `test-bcu`). The top-level cases and the ten cover points
+  added with them (automorphism steps, LOAD, key and constant contexts,
+  store limb entries) have not yet been run on them, so the `make test-top`
+  and `make coverage` figures above predate the checks.
 * Two units miss 360 MHz at the slow corner before placement (`make
   synth`, doc/physical.rst): the load engine at -1,313 ps in its write
   client's beat choice, which visits the ports and their two takes one after
