@@ -167,9 +167,9 @@ Cover points
 The cover points of the test plan are the cover properties of
 ``dv/cov/cov_points.sv``, bound into the design and the top-level testbench
 and listed with their conditions and tests in ``dv/cov/coverpoints.txt``. A
-point passes only when the test named for it hits it. The plan holds 109
+point passes only when the test named for it hits it. The plan holds 107
 points in the groups below. The hit counts are those of the last complete
-run of ``make coverage``, which had 99 points. The ten points added since
+run of ``make coverage``, which had 99 points. The eight points added since
 then have not yet been measured by a complete run.
 
 .. list-table:: Cover points of the test plan and the last complete make coverage
@@ -240,9 +240,9 @@ then have not yet been measured by a complete run.
      - 2
      -
    * - Total
-     - 109
+     - 107
      - 98
-     - 11
+     - 9
 
 The four causes that no top-level case reported in the first complete run
 (NTT_SUM, AUT_SUM, SCRUB_DED and MOD_DED) each have a case that makes the
@@ -374,7 +374,7 @@ points above. The same data reported again after the known-miss list was
 added closes with ``coverage: 106 passed, 0 failed``.
 
 A run of ``make coverage`` on the present tree, with the forced-fault
-counts and the ten new cover points, was started with ``JOBS=3`` and
+counts and the eight new cover points, was started with ``JOBS=3`` and
 ``TB_PAR=3`` on a machine shared with other builds at a load average near
 30. Its ``test-common`` and ``test-modmul`` runs passed, the latter with
 the new check that every one of its 14 fault sites changed a result. The

@@ -132,7 +132,7 @@ Each figure below names the make target that measured it.
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks and conversion unit left out | | 10,402,177 cells, 740,193 flip-flops, 419 macros of 1,764,160 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
-| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 10 points added since not yet measured (see known issues) | `make coverage` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 72 rows: 62 killed, 8 proved equivalent by eqy, 2 waived (below) | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed, 0 failed (879 s beside the other CI checks) | `make formal` |
 
@@ -166,7 +166,7 @@ with its reason.
   section Forced faults). The unit suites of the multiplier, the common
   blocks and the NTT, vector, automorphism and conversion units passed with
   these checks (`make test-modmul`, `test-common`, `test-ntt`, `test-vmu`,
-  `test-aut`, `test-bcu`). The top-level cases and the ten cover points
+  `test-aut`, `test-bcu`). The top-level cases and the eight cover points
   added with them (automorphism steps, LOAD, key and constant contexts,
   store limb entries) have not yet been run on them, so the `make test-top`
   and `make coverage` figures above predate the checks.
