@@ -346,7 +346,7 @@ module tb_vz_top;
     if (aut_dropping) begin
       release dut.u_aut.u_obuf.head_drop;
       aut_dropping = 1'b0;
-    end else if (aut_drop_rows != 0 && dut.u_aut.u_obuf.head_valid_q && !dut.u_aut.u_obuf.head_drop) begin
+    end else if (aut_drop_rows != 0 && dut.u_aut.u_obuf.head_valid && !dut.u_aut.u_obuf.head_drop) begin
       force dut.u_aut.u_obuf.head_drop = 1'b1;
       aut_dropping = 1'b1;
       aut_drop_rows--;

@@ -3,10 +3,9 @@
 // =============================================================================
 
 // Result rows arrive in bank order and queue in a RAM, reaching the write
-// request through two flop stages, the head (presented) and a skid, as in
-// the NTT's result buffer. A RAM read is started only when its row will find
-// one of the two stages free. Rows of a dropped limb leave the head without
-// a request. The residue check and the write sum take the head itself.
+// request through two flop slots used in turn. The head is the older slot.
+// Rows of a dropped limb leave the head without a request. The residue
+// check and the write sum take the head itself.
 module vz_aut_obuf
   import vz_pkg::*;
   import vz_aut_pkg::*;
@@ -46,6 +45,7 @@ module vz_aut_obuf
   localparam int unsigned EntryW = $bits(entry_t);
   localparam int unsigned PtrW = $clog2(OutDepth);
   localparam int unsigned CountW = $clog2(OutDepth + 1);
+  localparam int unsigned Slots = 2;
 
   // ===========================================================================
   // RAM queue
@@ -55,7 +55,8 @@ module vz_aut_obuf
   logic   [  PtrW-1:0] wr_ptr_q;
   logic   [  PtrW-1:0] rd_ptr_q;
   logic   [CountW-1:0] count_q;
-  logic                inflight_q;
+  logic                out_valid_q;
+  logic                out_take;
   entry_t              push_entry;
   entry_t              ram_entry;
 
@@ -74,15 +75,20 @@ module vz_aut_obuf
     .rd_data_o(ram_entry)
   );
 
+  // The RAM output holds its row until the next read, so it is a third
+  // stage. Reads and slot loads then depend on registered state only, and
+  // the write grant reaches neither the macro enables nor the slot enables.
+  assign ram_rd = (count_q != '0) && (!out_valid_q || out_take);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q   <= '0;
-      rd_ptr_q   <= '0;
-      count_q    <= '0;
-      inflight_q <= 1'b0;
+      wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
+      count_q     <= '0;
+      out_valid_q <= 1'b0;
     end else begin
-      inflight_q <= ram_rd;
-      count_q    <= count_q + CountW'(push_valid_i) - CountW'(ram_rd);
+      out_valid_q <= ram_rd || (out_valid_q && !out_take);
+      count_q     <= count_q + CountW'(push_valid_i) - CountW'(ram_rd);
       if (push_valid_i) begin
         wr_ptr_q <= (wr_ptr_q == PtrW'(OutDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
       end
@@ -93,66 +99,65 @@ module vz_aut_obuf
   end
 
   // ===========================================================================
-  // Skid and head
+  // Slots and head
   // ===========================================================================
 
-  logic   skid_valid_q;
-  entry_t skid_q;
-  logic   head_valid_q;
-  entry_t head_q;
-  logic   head_drop;
-  logic   pop;
-  logic   head_free;
-  logic   head_load;
-  entry_t head_next;
-  logic   skid_load;
-  logic   skid_keep;
+  logic   [Slots-1:0] slot_valid_q;
+  entry_t             slot_q       [Slots];
+  logic               fill_ptr_q;
+  logic               head_ptr_q;
+  logic               head_valid;
+  entry_t             head;
+  logic               head_drop;
+  logic               pop;
 
-  assign head_drop = ctx_dead_i[head_q.ctx];
-  assign pop = head_valid_q && (head_drop || spad_wr_gnt_i);
-  assign head_free = !head_valid_q || pop;
-  assign head_load = head_free && (skid_valid_q || inflight_q);
-  assign head_next = skid_valid_q ? skid_q : ram_entry;
-  assign skid_keep = skid_valid_q && !head_free;
-  assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
+  // a row moves in only while a slot is free before this cycle's pop
+  assign out_take = out_valid_q && !(&slot_valid_q);
 
-  // two stages hold at most two rows, counting the one in the RAM output
-  assign ram_rd = (count_q != '0) &&
-                  ((2'(head_valid_q) + 2'(skid_valid_q) + 2'(inflight_q) - 2'(pop)) <= 2'd1);
+  assign head = slot_q[head_ptr_q];
+  assign head_valid = slot_valid_q[head_ptr_q];
+  assign head_drop = ctx_dead_i[head.ctx];
+  assign pop = head_valid && (head_drop || spad_wr_gnt_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skid_valid_q <= 1'b0;
-      head_valid_q <= 1'b0;
+      slot_valid_q <= '0;
+      fill_ptr_q   <= 1'b0;
+      head_ptr_q   <= 1'b0;
     end else begin
-      skid_valid_q <= skid_keep || skid_load;
-      if (head_free) begin
-        head_valid_q <= head_load;
+      for (int unsigned s = 0; s < Slots; s++) begin
+        slot_valid_q[s] <= (slot_valid_q[s] && !(pop && (head_ptr_q == 1'(s)))) ||
+                           (out_take && (fill_ptr_q == 1'(s)));
+      end
+      if (out_take) begin
+        fill_ptr_q <= !fill_ptr_q;
+      end
+      if (pop) begin
+        head_ptr_q <= !head_ptr_q;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (skid_load) begin
-      skid_q <= ram_entry;
-    end
-    if (head_load) begin
-      head_q <= head_next;
+  for (genvar s = 0; s < Slots; s++) begin : gen_slot
+    always_ff @(posedge clk_i) begin
+      if (out_take && (fill_ptr_q == 1'(s))) begin
+        slot_q[s] <= ram_entry;
+      end
     end
   end
 
   // every bank writes the same row
   assign spad_wr_req_o = '{
-      valid: head_valid_q && !head_drop,
+      valid: head_valid && !head_drop,
       en: '1,
-      row: {NumBanks{head_q.row}},
-      data: head_q.data
+      row: {NumBanks{head.row}},
+      data: head.data
     };
 
   assign pop_o = pop;
-  assign pop_ctx_o = head_q.ctx;
+  assign pop_ctx_o = head.ctx;
   assign wr_valid_o = pop && !head_drop;
-  assign wr_data_o = head_q.data;
+  assign wr_data_o = head.data;
 
   // ===========================================================================
   // Write check
@@ -161,7 +166,7 @@ module vz_aut_obuf
   logic [Lanes-1:0] bank_bad;
 
   for (genvar b = 0; b < Lanes; b++) begin : gen_check
-    assign bank_bad[b] = (vz_res127(head_q.data[b]) != head_q.res[b]);
+    assign bank_bad[b] = (vz_res127(head.data[b]) != head.res[b]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,9 +174,9 @@ module vz_aut_obuf
       err_o <= '0;
     end else begin
       err_o.valid  <= pop && !head_drop && (|bank_bad);
-      err_o.ctx    <= head_q.ctx;
+      err_o.ctx    <= head.ctx;
       err_o.cause  <= CauseResidue;
-      err_o.detail <= {8'(SrcWrite), 41'b0, head_q.row};
+      err_o.detail <= {8'(SrcWrite), 41'b0, head.row};
     end
   end
 
@@ -192,17 +197,21 @@ module vz_aut_obuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_valid_i |-> (count_q < CountW'(OutDepth)) || ram_rd);
 
-  a_stage_room :
+  a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inflight_q |-> (head_free || !skid_valid_q));
+    out_take |-> !slot_valid_q[fill_ptr_q]);
+
+  a_head_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !head_valid |-> (slot_valid_q == '0));
 
   a_gnt_on_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
 
   a_hold_until_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    spad_wr_req_o.valid && !spad_wr_gnt_i |=> head_valid_q && $stable(
-    head_q
+    spad_wr_req_o.valid && !spad_wr_gnt_i |=> head_valid && $stable(
+    head
   ));
 
   /* verilator lint_on SYNCASYNCNET */

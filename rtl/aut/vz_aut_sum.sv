@@ -75,7 +75,9 @@ module vz_aut_sum
 
     always_ff @(posedge clk_i) begin
       ctx_q <= {ctx_q[SumStages-2:0], in_ctx};
-      if (in_valid) begin
+      // The write tree loads every cycle, so the write grant does not reach
+      // the enables of its first stage. Its valid bits mark the rows.
+      if (in_valid || (t == 1)) begin
         for (int unsigned i = 0; i < Sums0; i++) begin
           sum0_q[i] <= TreeW0'(in_word[4*i]) + TreeW0'(in_word[4*i+1]) +
                        TreeW0'(in_word[4*i+2]) + TreeW0'(in_word[4*i+3]);

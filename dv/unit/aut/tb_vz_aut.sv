@@ -362,7 +362,7 @@ module tb_vz_aut;
     errs_before = err_count;
     start_faulty("rand12", 11);
     t = 0;
-    while (!(dut.u_obuf.head_valid_q && !dut.u_obuf.head_drop) && (t < 1000)) begin
+    while (!(dut.u_obuf.head_valid && !dut.u_obuf.head_drop) && (t < 1000)) begin
       @(negedge clk);
       t++;
     end
