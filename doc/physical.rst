@@ -21,8 +21,9 @@ each, and a new unit or block is added there.
 
 Two kinds of run are made. A block is a datapath module repeated many
 times, and it is synthesized once on its own: the multiplier lane
-(``vz_modmul``) and the NTT butterfly (``vz_ntt_bfly``, with its own
-multiplier inside). A unit is synthesized inside ``vz_top`` with the
+(``vz_modmul``), the NTT butterfly (``vz_ntt_bfly``), the vector lane
+(``vz_vmu_lane``) and the conversion lane (``vz_bcu_mac``), each with its
+own multiplier inside. A unit is synthesized inside ``vz_top`` with the
 parameters ``vz_top`` gives it. The other instances of ``vz_top``, every
 instance of a block and the scratchpad banks are black boxes in a unit run,
 so each module is mapped once and a unit run stays below 3 GiB.
@@ -76,7 +77,7 @@ The flow settings are listed below.
      - ``CORNER = WC`` for synthesis, ``CORNERS = WC BC`` for timing
    * - Threads and limits
      - ``NUM_CORES = 2``, one run at a time, 14 GB of virtual memory and
-       60 minutes per run (four threads for the lane layout)
+       120 minutes of wall time per run (four threads for the lane layout)
    * - Lane floorplan
      - core utilization 50%, aspect ratio 1, placement density 0.60
 
@@ -537,11 +538,24 @@ corner, and the design totals carry the load engine's worst slack.
        lifecycle case and was not timed, so it is not in the design
    * - aut
      - -400 ps
-     - scratchpad write grant into the output buffer's pop, which enables
-       the 117-bit head and skid registers and the read pointer; the net
-       has 117 loads and is timed unbuffered (1,763 ps on one NOR2 cell)
-     - not changed; the logic after the grant is five cells deep, and the
-       net needs a buffer tree or a duplicated enable
+     - scratchpad write grant into the output buffer's pop and RAM read,
+       which enable the head and skid registers, the RAM macros and the
+       read pointer; the net has 117 loads and is timed unbuffered
+       (1,763 ps on one NOR2 cell)
+     - restructured in the RTL (see below) and not yet timed again
+
+The automorphism unit's result buffer has been restructured since that
+run. Its RAM read and the loads of its two 5,008-bit flop stages depended
+on the write grant of the same cycle, and the RAM read enable reaches every
+macro of the buffer. The RAM output now holds its row as a third stage in
+front of two slots that are filled and emptied in turn, so the RAM read and
+the slot loads depend on registered state only. The grant drives the slot
+valid bits, the head pointer, the pop counters and the write sum's valid
+bit, and the first stage of the write sum tree loads every cycle. The
+buffer keeps its flip-flop count, and ``make test-aut`` logs the same
+events in the same cycles as before the change. The unit has not been
+synthesized since, so its row and the run time below belong to the earlier
+buffer.
 
 Each run's Yosys wall time and peak memory are listed below. The runs
 added up to 184 minutes, two or three at a time beside test builds on a

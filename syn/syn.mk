@@ -50,12 +50,14 @@ faultsim: $(LANE_NET)
 
 # Blocks run first, because each unit times its black boxes with their
 # figures. SYN_JOBS runs go side by side, each with its own log. A run that
-# passes the memory or time cap fails, and the others still run.
+# passes the memory or time cap fails, and the others still run. The time
+# cap is wall time, and on a busy machine the elaboration of vz_top alone
+# has taken 50 minutes for 6 minutes of processor time.
 SYN_UNITS   = $(shell awk '!/^\#/ && NF && $$3 != "-" { print $$1 }' syn/units.tsv)
 SYN_BLOCKS  = $(shell awk '!/^\#/ && NF && $$3 == "-" { print $$2 "=" $$1 }' syn/units.tsv)
 SYN_JOBS   ?= 3
 SYN_MEM_KB  = 14000000
-SYN_TIME    = 60m
+SYN_TIME    = 120m
 UNIT_DIR    = $(SYN_DIR)/$(UNIT)
 UNIT_OUT    = $(UNIT_DIR)/results/asap7/$(UNIT)/base
 UNIT_FLOW   = $(ORFS) DESIGN_CONFIG=$(abspath syn/unit/config.mk) WORK_HOME=$(UNIT_DIR) \
