@@ -365,10 +365,12 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The run covers every unit except the basis conversion unit, whose run had
-not finished when this table was written, so the conversion unit is missing
-from the totals and its lane block shows no instances. The scratchpad row
-was measured on the present arbitration.
+The run covers every unit except the basis conversion unit, which has no
+row yet (see below), so the conversion unit is missing from the totals and
+its two lane blocks show no instances. The rows of ``vz_bcu_mac`` and
+``vz_bcu_reduce`` come from a later run of those blocks alone, which gave
+the same ``vz_bcu_mac`` figures as the first. The scratchpad row was
+measured on the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -423,6 +425,16 @@ was measured on the present arbitration.
      - +428
      - +1,336
      - ``modulus_i[8]`` to ``u_modmul.s1_ab_pp[95]$_DFFE_PP_/D``
+   * - vz_bcu_reduce
+     - 0
+     - 25,458
+     - 1,155
+     - 0
+     - 0
+     - 3,168
+     - +589
+     - +1,412
+     - ``mod_i[317]`` to ``s3_fold_res[4]$_SDFFCE_PP0P_/D``
    * - cmd
      - 1
      - 493,771
@@ -597,6 +609,49 @@ than 3.1 GiB.
      - 5.8 min
      - 3.1 GiB
 
+The conversion unit's run has not completed. Its first attempt kept the 64
+reduction lanes (``vz_bcu_reduce``, eleven 16x16 multipliers each, about
+1.6 million cells in all by the block's own count) inside the unit. On a
+machine shared with other builds, its elaboration took 49.9 minutes for
+5.9 minutes of processor time, and the run was stopped by the 60-minute
+cap in technology mapping. Two attempts resumed from the elaborated design
+were ended by the kernel's out-of-memory killer, also in technology mapping,
+at 1.6 and 3.0 GiB resident. The reduction lane is a repeated datapath
+block like the multiply-accumulate lane, so it is now a block of its own
+(``bred`` in ``syn/units.tsv``) and a black box in the unit run, and the
+cap is two hours of wall time. The unit run with both lane blocks as black
+boxes was started after the block run and had not finished when this
+table was written.
+
+.. list-table:: Runs of the conversion unit and its lane blocks (``make synth-unit``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - Yosys wall time
+     - Peak memory
+     - Outcome
+   * - blane (``vz_bcu_mac``)
+     - 6.1 min
+     - 0.24 GiB
+     - figures above, 7.6 min in all
+   * - bred (``vz_bcu_reduce``)
+     - 9.0 min
+     - 0.23 GiB
+     - figures above, 10.8 min in all
+   * - bcu, lanes of ``vz_bcu_reduce`` inside
+     - 49.9 min elaboration
+     - 3.1 GiB
+     - stopped by the 60-minute cap
+   * - bcu, resumed twice after elaboration
+     - 27.7 and 8.4 min
+     - 1.6 and 3.0 GiB
+     - killed by the kernel, machine out of memory
+   * - bcu, both lane blocks as black boxes
+     -
+     -
+     - not finished
+
 The timing before placement leaves high-fanout nets unbuffered, because
 ``repair_design`` inserts no buffers without placement, so a path through
 a net of that kind is pessimistic by the delay of a missing buffer tree.
@@ -714,6 +769,8 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
+* Synthesis and timing of the basis conversion unit, and of the
+  automorphism unit since its result buffer changed.
 * Layout of any unit (placement, clock tree and routing). The lane is the
   only block laid out (``make pnr-lane``).
 * Timing with wire parasitics or propagated clocks for any unit, and hold

@@ -128,7 +128,7 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit); every other unit and block +363 ps or more; BC +764 ps; conversion unit not measured | `make synth` |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, measured before its result buffer changed); every other unit and block +363 ps or more; BC +764 ps; conversion unit not measured, its two lane blocks +428 ps and +589 ps | `make synth` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks and conversion unit left out | | 10,402,177 cells, 740,193 flip-flops, 419 macros of 1,764,160 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
@@ -161,13 +161,16 @@ with its reason.
   `make test-top`, but coverage has not been rerun on it. Cover points
   listed with a reason in `dv/cov/known_misses.txt` do not fail CI; the list
   is empty.
-* Two units miss 360 MHz at the slow corner before placement (`make
-  synth`, doc/physical.rst): the load engine at -1,313 ps in its write
-  client's beat choice, which visits the ports and their two takes one after
-  the other, and the automorphism unit
-  at -400 ps from the scratchpad write grant into its output buffer through
-  an enable net of 117 loads that the timing leaves unbuffered. The basis
-  conversion unit has no timing figure yet.
+* The load engine misses 360 MHz at the slow corner before placement by
+  -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
+  choice, which visits the ports and their two takes one after the other.
+  The automorphism unit missed by -400 ps from the scratchpad write grant
+  into its result buffer. Its buffer now reads the RAM and loads its slots
+  from registered state only, but the unit has not been synthesized again.
+  The basis conversion unit has no timing figure yet: its run did not
+  finish on a shared machine (stopped by the time cap, then twice by the
+  kernel when memory ran out), and its reduction lane is now a block of its
+  own so that the unit run maps one lane instead of 64.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
