@@ -365,12 +365,12 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The run covers every unit except the basis conversion unit, which has no
-row yet (see below), so the conversion unit is missing from the totals and
-its two lane blocks show no instances. The rows of ``vz_bcu_mac`` and
-``vz_bcu_reduce`` come from a later run of those blocks alone, which gave
-the same ``vz_bcu_mac`` figures as the first. The scratchpad row was
-measured on the present arbitration.
+The rows of the basis conversion unit and of its two lane blocks,
+``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
+alone, which gave the same ``vz_bcu_mac`` figures as the first. The other
+rows come from the first run, and the automorphism row predates the change
+to its result buffer described below. The scratchpad row was measured on
+the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -416,7 +416,7 @@ measured on the present arbitration.
      - +1,339
      - ``mod_mul_i[9]`` to ``u_mul.s1_ab_pp[62]$_DFFE_PP_/D``
    * - vz_bcu_mac
-     - 0
+     - 64
      - 33,086
      - 1,378
      - 0
@@ -426,7 +426,7 @@ measured on the present arbitration.
      - +1,336
      - ``modulus_i[8]`` to ``u_modmul.s1_ab_pp[95]$_DFFE_PP_/D``
    * - vz_bcu_reduce
-     - 0
+     - 64
      - 25,458
      - 1,155
      - 0
@@ -505,6 +505,16 @@ measured on the present arbitration.
      - -400
      - +1,196
      - ``u_spad/wr_gnt_o[2]`` to ``u_aut.u_obuf.rd_ptr_q[4]$_DFFE_PN0P_/D``
+   * - bcu
+     - 1
+     - 109,282
+     - 12,124
+     - 88
+     - 351,296
+     - 27,516
+     - +296
+     - +1,588
+     - ``u_bcu.beat_d[5][22]$_DFF_P_/Q`` to ``u_bcu.gen_lane[0].u_mac/half_i[36]``
    * - integrity
      - 1
      - 110,115
@@ -517,18 +527,18 @@ measured on the present arbitration.
      - ``u_vmu/busy_o[6]`` to ``u_integrity.retries_q[126]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 10,402,177
-     - 740,193
-     - 419
-     - 1,764,160
-     - 1,380,745
+     - 14,258,275
+     - 914,429
+     - 507
+     - 2,115,456
+     - 1,871,706
      - -1,313
      - +764
      -
 
-The command processor, store engine, scratchpad, NTT, vector and integrity
-units and every repeated block meet 360 MHz at both corners before
-placement. The load engine and the automorphism unit miss at the slow
+The command processor, store engine, scratchpad, NTT, vector, conversion
+and integrity units and every repeated block meet 360 MHz at both corners
+before placement. The load engine and the automorphism unit miss at the slow
 corner, and the design totals carry the load engine's worst slack.
 
 .. list-table:: Paths that miss 360 MHz at the slow corner (``make synth``)
@@ -609,7 +619,7 @@ than 3.1 GiB.
      - 5.8 min
      - 3.1 GiB
 
-The conversion unit's run has not completed. Its first attempt kept the 64
+The conversion unit took four attempts. The first kept the 64
 reduction lanes (``vz_bcu_reduce``, eleven 16x16 multipliers each, about
 1.6 million cells in all by the block's own count) inside the unit. On a
 machine shared with other builds, its elaboration took 49.9 minutes for
@@ -620,8 +630,7 @@ at 1.6 and 3.0 GiB resident. The reduction lane is a repeated datapath
 block like the multiply-accumulate lane, so it is now a block of its own
 (``bred`` in ``syn/units.tsv``) and a black box in the unit run, and the
 cap is two hours of wall time. The unit run with both lane blocks as black
-boxes was started after the block run and had not finished when this
-table was written.
+boxes then completed in 19.6 minutes, with the figures in the table above.
 
 .. list-table:: Runs of the conversion unit and its lane blocks (``make synth-unit``)
    :header-rows: 1
@@ -648,9 +657,9 @@ table was written.
      - 1.6 and 3.0 GiB
      - killed by the kernel, machine out of memory
    * - bcu, both lane blocks as black boxes
-     -
-     -
-     - not finished
+     - 15.7 min
+     - 3.1 GiB
+     - figures above, 19.6 min in all
 
 The timing before placement leaves high-fanout nets unbuffered, because
 ``repair_design`` inserts no buffers without placement, so a path through
@@ -769,8 +778,8 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
-* Synthesis and timing of the basis conversion unit, and of the
-  automorphism unit since its result buffer changed.
+* Synthesis and timing of the automorphism unit since its result buffer
+  changed, and a second run of the units whose rows come from the first.
 * Layout of any unit (placement, clock tree and routing). The lane is the
   only block laid out (``make pnr-lane``).
 * Timing with wire parasitics or propagated clocks for any unit, and hold

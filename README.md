@@ -128,8 +128,8 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, measured before its result buffer changed); every other unit and block +363 ps or more; BC +764 ps; conversion unit not measured, its two lane blocks +428 ps and +589 ps | `make synth` |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks and conversion unit left out | | 10,402,177 cells, 740,193 flip-flops, 419 macros of 1,764,160 bits | `make synth` |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, measured before its result buffer changed); every other unit and block +296 ps or more; BC +764 ps | `make synth` |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points (see known issues) | `make coverage` |
@@ -167,10 +167,6 @@ with its reason.
   The automorphism unit missed by -400 ps from the scratchpad write grant
   into its result buffer. Its buffer now reads the RAM and loads its slots
   from registered state only, but the unit has not been synthesized again.
-  The basis conversion unit has no timing figure yet: its run did not
-  finish on a shared machine (stopped by the time cap, then twice by the
-  kernel when memory ran out), and its reduction lane is now a block of its
-  own so that the unit run maps one lane instead of 64.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
