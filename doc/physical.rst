@@ -574,7 +574,7 @@ front of two slots that are filled and emptied in turn, so the RAM read and
 the slot loads depend on registered state only. The grant drives the slot
 valid bits, the head pointer, the pop counters and the write sum's valid
 bit, and the first stage of the write sum tree loads every cycle. The
-buffer keeps its flip-flop count, and ``make test-aut`` logs the same
+buffer keeps its two wide stages, and ``make test-aut`` logs the same
 events in the same cycles as before the change. The unit has not been
 synthesized since, so its row and the run time below belong to the earlier
 buffer.
