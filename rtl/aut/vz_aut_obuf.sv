@@ -102,8 +102,9 @@ module vz_aut_obuf
   // Slots and head
   // ===========================================================================
 
+  // packed, so that synthesis keeps the slots as registers
   logic   [Slots-1:0] slot_valid_q;
-  entry_t             slot_q       [Slots];
+  entry_t [Slots-1:0] slot_q;
   logic               fill_ptr_q;
   logic               head_ptr_q;
   logic               head_valid;
@@ -138,8 +139,8 @@ module vz_aut_obuf
     end
   end
 
-  for (genvar s = 0; s < Slots; s++) begin : gen_slot
-    always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < Slots; s++) begin
       if (out_take && (fill_ptr_q == 1'(s))) begin
         slot_q[s] <= ram_entry;
       end
