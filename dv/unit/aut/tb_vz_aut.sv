@@ -431,7 +431,7 @@ module tb_vz_aut;
       @(negedge clk);
       t++;
     end
-    check_injected(longint'(dut.u_obuf.head_valid_q && !dut.u_obuf.head_drop), "lost result row");
+    check_injected(longint'(dut.u_obuf.head_valid && !dut.u_obuf.head_drop), "lost result row");
     force dut.u_obuf.head_drop = 1'b1;
     @(negedge clk);
     release dut.u_obuf.head_drop;
