@@ -67,6 +67,7 @@ class JobPlan:
         self.stores = []
         # memory the testbench may inject an error into: (kind, address, job)
         self.targets = []
+        self.dead = False
         self.units = set()
 
     # slots and dependencies ----------------------------------------------------
@@ -310,7 +311,9 @@ def inject(case, rnd, plans):
     kind = rnd.choice(["none", "flip", "rerr", "berr", "desc", "cpl", "stream"])
     persist = rnd.random() < 0.15
     count = 0 if persist else 1
-    targets = [(plan, item) for plan in plans for item in plan.targets]
+    # only jobs that run read their targets, so an error placed elsewhere
+    # would never fire
+    targets = [(plan, item) for plan in plans if not plan.dead for item in plan.targets]
     if kind == "flip":
         choices = [(p, t) for p, t in targets if t[0] in ("data", "trailer")]
         if choices:
@@ -366,14 +369,20 @@ def random_program(case, seed):
         dr_size_log = max(2, (jobs - 1).bit_length())
         queue = case.queue(qid, dr_size_log=dr_size_log, cr_size_log=rnd.randint(1, 3))
         result = None
+        failed = False
         for number in range(jobs):
             chained = result is not None and rnd.random() < 0.3
             plan, out = random_job(case, rnd, queue, previous=result if chained else None)
             if rnd.random() < 0.08:
                 spoil(plan.job, rnd)
                 case.notes.append("q%d/%d spoiled" % (qid, number))
+                failed = True
+                plan.dead = True
             elif not chained and rnd.random() < 0.2:
                 plan.job.wait_prev = True
+            # a job that waits behind a rejected one retires DEPENDENCY
+            if plan.job.wait_prev and failed:
+                plan.dead = True
             plans.append(plan)
             result = out
         if rnd.random() < 0.5:
