@@ -21,8 +21,9 @@ each, and a new unit or block is added there.
 
 Two kinds of run are made. A block is a datapath module repeated many
 times, and it is synthesized once on its own: the multiplier lane
-(``vz_modmul``) and the NTT butterfly (``vz_ntt_bfly``, with its own
-multiplier inside). A unit is synthesized inside ``vz_top`` with the
+(``vz_modmul``), the NTT butterfly (``vz_ntt_bfly``), the vector lane
+(``vz_vmu_lane``) and the conversion lane (``vz_bcu_mac``), each with its
+own multiplier inside. A unit is synthesized inside ``vz_top`` with the
 parameters ``vz_top`` gives it. The other instances of ``vz_top``, every
 instance of a block and the scratchpad banks are black boxes in a unit run,
 so each module is mapped once and a unit run stays below 3 GiB.
@@ -76,7 +77,7 @@ The flow settings are listed below.
      - ``CORNER = WC`` for synthesis, ``CORNERS = WC BC`` for timing
    * - Threads and limits
      - ``NUM_CORES = 2``, one run at a time, 14 GB of virtual memory and
-       60 minutes per run (four threads for the lane layout)
+       120 minutes of wall time per run (four threads for the lane layout)
    * - Lane floorplan
      - core utilization 50%, aspect ratio 1, placement density 0.60
 
@@ -364,10 +365,12 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The run covers every unit except the basis conversion unit, whose run had
-not finished when this table was written, so the conversion unit is missing
-from the totals and its lane block shows no instances. The scratchpad row
-was measured on the present arbitration.
+The rows of the basis conversion unit and of its two lane blocks,
+``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
+alone, which gave the same ``vz_bcu_mac`` figures as the first. The other
+rows come from the first run, and the automorphism row predates the change
+to its result buffer described below. The scratchpad row was measured on
+the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -413,7 +416,7 @@ was measured on the present arbitration.
      - +1,339
      - ``mod_mul_i[9]`` to ``u_mul.s1_ab_pp[62]$_DFFE_PP_/D``
    * - vz_bcu_mac
-     - 0
+     - 64
      - 33,086
      - 1,378
      - 0
@@ -422,6 +425,16 @@ was measured on the present arbitration.
      - +428
      - +1,336
      - ``modulus_i[8]`` to ``u_modmul.s1_ab_pp[95]$_DFFE_PP_/D``
+   * - vz_bcu_reduce
+     - 64
+     - 25,458
+     - 1,155
+     - 0
+     - 0
+     - 3,168
+     - +589
+     - +1,412
+     - ``mod_i[317]`` to ``s3_fold_res[4]$_SDFFCE_PP0P_/D``
    * - cmd
      - 1
      - 493,771
@@ -492,6 +505,16 @@ was measured on the present arbitration.
      - -400
      - +1,196
      - ``u_spad/wr_gnt_o[2]`` to ``u_aut.u_obuf.rd_ptr_q[4]$_DFFE_PN0P_/D``
+   * - bcu
+     - 1
+     - 109,282
+     - 12,124
+     - 88
+     - 351,296
+     - 27,516
+     - +296
+     - +1,588
+     - ``u_bcu.beat_d[5][22]$_DFF_P_/Q`` to ``u_bcu.gen_lane[0].u_mac/half_i[36]``
    * - integrity
      - 1
      - 110,115
@@ -504,18 +527,18 @@ was measured on the present arbitration.
      - ``u_vmu/busy_o[6]`` to ``u_integrity.retries_q[126]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 10,402,177
-     - 740,193
-     - 419
-     - 1,764,160
-     - 1,380,745
+     - 14,258,275
+     - 914,429
+     - 507
+     - 2,115,456
+     - 1,871,706
      - -1,313
      - +764
      -
 
-The command processor, store engine, scratchpad, NTT, vector and integrity
-units and every repeated block meet 360 MHz at both corners before
-placement. The load engine and the automorphism unit miss at the slow
+The command processor, store engine, scratchpad, NTT, vector, conversion
+and integrity units and every repeated block meet 360 MHz at both corners
+before placement. The load engine and the automorphism unit miss at the slow
 corner, and the design totals carry the load engine's worst slack.
 
 .. list-table:: Paths that miss 360 MHz at the slow corner (``make synth``)
@@ -537,11 +560,24 @@ corner, and the design totals carry the load engine's worst slack.
        lifecycle case and was not timed, so it is not in the design
    * - aut
      - -400 ps
-     - scratchpad write grant into the output buffer's pop, which enables
-       the 117-bit head and skid registers and the read pointer; the net
-       has 117 loads and is timed unbuffered (1,763 ps on one NOR2 cell)
-     - not changed; the logic after the grant is five cells deep, and the
-       net needs a buffer tree or a duplicated enable
+     - scratchpad write grant into the output buffer's pop and RAM read,
+       which enable the head and skid registers, the RAM macros and the
+       read pointer; the net has 117 loads and is timed unbuffered
+       (1,763 ps on one NOR2 cell)
+     - restructured in the RTL (see below) and not yet timed again
+
+The automorphism unit's result buffer has been restructured since that
+run. Its RAM read and the loads of its two 5,008-bit flop stages depended
+on the write grant of the same cycle, and the RAM read enable reaches every
+macro of the buffer. The RAM output now holds its row as a third stage in
+front of two slots that are filled and emptied in turn, so the RAM read and
+the slot loads depend on registered state only. The grant drives the slot
+valid bits, the head pointer, the pop counters and the write sum's valid
+bit, and the first stage of the write sum tree loads every cycle. The
+buffer keeps its two wide stages, and ``make test-aut`` logs the same
+events in the same cycles as before the change. The unit has not been
+synthesized since, so its row and the run time below belong to the earlier
+buffer.
 
 Each run's Yosys wall time and peak memory are listed below. The runs
 added up to 184 minutes, two or three at a time beside test builds on a
@@ -582,6 +618,48 @@ than 3.1 GiB.
    * - integrity
      - 5.8 min
      - 3.1 GiB
+
+The conversion unit took four attempts. The first kept the 64
+reduction lanes (``vz_bcu_reduce``, eleven 16x16 multipliers each, about
+1.6 million cells in all by the block's own count) inside the unit. On a
+machine shared with other builds, its elaboration took 49.9 minutes for
+5.9 minutes of processor time, and the run was stopped by the 60-minute
+cap in technology mapping. Two attempts resumed from the elaborated design
+were ended by the kernel's out-of-memory killer, also in technology mapping,
+at 1.6 and 3.0 GiB resident. The reduction lane is a repeated datapath
+block like the multiply-accumulate lane, so it is now a block of its own
+(``bred`` in ``syn/units.tsv``) and a black box in the unit run, and the
+cap is two hours of wall time. The unit run with both lane blocks as black
+boxes then completed in 19.6 minutes, with the figures in the table above.
+
+.. list-table:: Runs of the conversion unit and its lane blocks (``make synth-unit``)
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - Yosys wall time
+     - Peak memory
+     - Outcome
+   * - blane (``vz_bcu_mac``)
+     - 6.1 min
+     - 0.24 GiB
+     - figures above, 7.6 min in all
+   * - bred (``vz_bcu_reduce``)
+     - 9.0 min
+     - 0.23 GiB
+     - figures above, 10.8 min in all
+   * - bcu, lanes of ``vz_bcu_reduce`` inside
+     - 49.9 min elaboration
+     - 3.1 GiB
+     - stopped by the 60-minute cap
+   * - bcu, resumed twice after elaboration
+     - 27.7 and 8.4 min
+     - 1.6 and 3.0 GiB
+     - killed by the kernel, machine out of memory
+   * - bcu, both lane blocks as black boxes
+     - 15.7 min
+     - 3.1 GiB
+     - figures above, 19.6 min in all
 
 The timing before placement leaves high-fanout nets unbuffered, because
 ``repair_design`` inserts no buffers without placement, so a path through
@@ -700,6 +778,8 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
+* Synthesis and timing of the automorphism unit since its result buffer
+  changed, and a second run of the units whose rows come from the first.
 * Layout of any unit (placement, clock tree and routing). The lane is the
   only block laid out (``make pnr-lane``).
 * Timing with wire parasitics or propagated clocks for any unit, and hold

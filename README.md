@@ -146,11 +146,11 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit); every other unit and block +363 ps or more; BC +764 ps; conversion unit not measured | `make synth` |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks and conversion unit left out | | 10,402,177 cells, 740,193 flip-flops, 419 macros of 1,764,160 bits | `make synth` |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, measured before its result buffer changed); every other unit and block +296 ps or more; BC +764 ps | `make synth` |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
-| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points (see known issues) | `make coverage` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 74 rows, 9 of them proved equivalent by eqy, none waived; M22, M73 and M74 killed in runs of their own rows; the full run has not been repeated since M74 and the new load case were added (see known issues) | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed, 0 failed (879 s beside the other CI checks) | `make formal` |
 
@@ -179,13 +179,21 @@ with its reason.
   `make test-top`, but coverage has not been rerun on it. Cover points
   listed with a reason in `dv/cov/known_misses.txt` do not fail CI; the list
   is empty.
-* Two units miss 360 MHz at the slow corner before placement (`make
-  synth`, doc/physical.rst): the load engine at -1,313 ps in its write
-  client's beat choice, which visits the ports and their two takes one after
-  the other, and the automorphism unit
-  at -400 ps from the scratchpad write grant into its output buffer through
-  an enable net of 117 loads that the timing leaves unbuffered. The basis
-  conversion unit has no timing figure yet.
+* Every forced fault now counts the faults it injected and every
+  memory-side injection must fire, or the case fails (Coverage Report,
+  section Forced faults). The unit suites of the multiplier, the common
+  blocks and the NTT, vector, automorphism and conversion units passed with
+  these checks (`make test-modmul`, `test-common`, `test-ntt`, `test-vmu`,
+  `test-aut`, `test-bcu`). The top-level cases and the eight cover points
+  added with them (automorphism steps, LOAD, key and constant contexts,
+  store limb entries) have not yet been run on them, so the `make test-top`
+  and `make coverage` figures above predate the checks.
+* The load engine misses 360 MHz at the slow corner before placement by
+  -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
+  choice, which visits the ports and their two takes one after the other.
+  The automorphism unit missed by -400 ps from the scratchpad write grant
+  into its result buffer. Its buffer now reads the RAM and loads its slots
+  from registered state only, but the unit has not been synthesized again.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
@@ -211,8 +219,14 @@ with its reason.
   no buffer. While port 3 has no free tracker the constant burst waits at the
   end of the shared burst pipeline and the other streams issue nothing until
   it is placed.
-* The store engine runs one STORE step at a time, so a limb-synced STORE of
-  one job holds back another job's STOREs until it finishes.
+* Mutants M79 and M81 of the store engine survive `test-store` and are
+  listed in `dv/mutants/known_survivors.tsv`; both look equivalent but have
+  no eqy proof yet.
+* A STORE step that is ready but waits for its turn in the store engine's
+  rotation counts as running for its job's watchdog, because the engine
+  reports the start when the step takes its record. Beside ready STOREs of
+  many other jobs at a large log N it waits up to one limb of each of them,
+  which the default budget does not cover.
 * Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
