@@ -264,3 +264,58 @@ through it, and each finding below was fixed in the architecture.
        transfer write granted from one cycle before to three cycles after
        the scrub read)
 
+
+Review of the transfer revision
+===============================
+
+The key inner product kept the read ports 64% to 67% busy, a job's LOAD and
+STORE beside automorphism steps ran out the stated watchdog budget, and the
+store engine ran one STORE step at a time. The architecture was changed to
+a larger key-stream window, constant bursts on any port, several STORE steps
+at once and a transfer share counted in beats, and a reviewer who took no
+part in the change worked cases through it.
+
+.. list-table:: Transfer review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-18
+     - high
+     - Four other jobs' STOREs beside a long two-operand VMU step share one
+       yielded side, so each needs about four times the stated budget per
+       limb and every watchdog fires.
+     - Yielded beats shared among streams in rotation, and the watchdog
+       skips cycles in which a beat of the job was presented and refused.
+     - None. The fix is not built; the README lists it as a known issue.
+   * - DR-19
+     - medium
+     - A key-stream window of 64 bursts per port fills the tracker pool, so
+       other jobs' reads wait about 1,024 cycles and an abort drains 4,096
+       beats.
+     - Window of 24 bursts per port with trackers reserved for descriptor
+       and constant bursts.
+     - None. The design keeps a window of 128 bursts (64 per port); the
+       README lists it as a known issue.
+   * - DR-20
+     - medium
+     - With several STORE steps, an aborted attempt's late write and the
+       retry's write of the same limb from another step could land in
+       either order.
+     - Every AW of a retried attempt, in every STORE step, waits until the
+       aborted attempt's writes are acknowledged.
+     - ``make test-store`` (retry fence with B responses held back and
+       memory written on B, both retry steps writing the same limbs, another
+       job completing during the fence)
+   * - DR-21
+     - low
+     - Four STOREs waiting limb by limb on their producers held every store
+       context, and a fifth job's ready STORE waited.
+     - STORE steps held as sixteen small records, two per job; buffers and
+       trackers go only to a step whose next limb is ready.
+     - ``make test-store`` (five jobs with four STOREs waiting on their
+       producers, and a waiting step beside another job's ready step)

@@ -146,7 +146,7 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, measured before its result buffer changed); every other unit and block +296 ps or more; BC +764 ps | `make synth` |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, before its result buffer change, not measured since); every other unit and block +296 ps or more; BC +764 ps; store engine measured before it took several STORE steps | `make synth` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
@@ -167,33 +167,58 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
+* CI_TIME_ISSUE_PLACEHOLDER
+* The key stream may issue 128 bursts beyond its in-order landed count, 64
+  at most on one port. The design review's fix for the latency that other
+  jobs then see (DR-19 in doc/design_review.rst) is a window of 24 bursts
+  per port with trackers reserved per port for descriptor and constant
+  bursts. A trial build with that window kept the read ports busy only
+  67.9%, 73.5% and 73.4% of the cycles for 1, 2 and 3 digits (`make
+  perf-keyswitch`), because memory returns bursts out of order and the
+  window counts to the in-order landed pointer, so it was not taken in.
 * With one digit the key inner product keeps the read ports busy 87.4% of
   the cycles, close to its 85% target. The vector unit's result rows and the
   load beats then fill the write side, and every port holds back R beats in
-  about 11% of the cycles while its skid buffer is full.
-* `make coverage` runs in CI in place of `test-top` and the unit targets.
-  Its last complete run (in `.ci/run`) was made with a parallel beat choice
-  in the load write client that has since been taken out again, because it
-  made lifecycle:lc7_entry_reuse fail, and that case names the one missed
-  cover point (c_job_table_full). On the present design the case passes in
-  `make test-top`, but coverage has not been rerun on it. Cover points
-  listed with a reason in `dv/cov/known_misses.txt` do not fail CI; the list
-  is empty.
-* Every forced fault now counts the faults it injected and every
-  memory-side injection must fire, or the case fails (Coverage Report,
-  section Forced faults). The unit suites of the multiplier, the common
-  blocks and the NTT, vector, automorphism and conversion units passed with
-  these checks (`make test-modmul`, `test-common`, `test-ntt`, `test-vmu`,
-  `test-aut`, `test-bcu`). The top-level cases and the eight cover points
-  added with them (automorphism steps, LOAD, key and constant contexts,
-  store limb entries) have not yet been run on them, so the `make test-top`
-  and `make coverage` figures above predate the checks.
+  about 11% of the cycles while its skid buffer is full. The three
+  `make perf-keyswitch` figures were measured before the store engine took
+  several STORE steps and have not been measured again.
+* Every burst of a constant block is read through port 3, so its beats need
+  no buffer. While port 3 has no free tracker the constant burst waits at the
+  end of the shared burst pipeline and the other streams issue nothing until
+  it is placed.
+* Compute requests yield a group to a transfer beat that has lost seven
+  cycles in a row, whichever request holds the group, for one cycle. The
+  share that the design review asks for (DR-18), counted in beats and taken
+  only from requests that fill a side, is not built, and the watchdog of a
+  job still counts cycles in which its transfer beats are refused. A trial
+  build of that rule passed the unit suites, but of its new top-level cases
+  the one with four STOREs beside automorphism steps did not finish and the
+  one with a STORE beside a long BCU_EXT step failed its own check, so it
+  was not taken in.
+* A STORE step that is ready but waits for its turn in the store engine's
+  rotation counts as running for its job's watchdog, because the engine
+  reports the start when the step takes its record. Beside ready STOREs of
+  many other jobs at a large log N it waits up to one limb of each of them,
+  which the default budget does not cover.
+* Mutants M79 and M81 of the store engine survive `test-store` and are
+  listed in `dv/mutants/known_survivors.tsv`. Both look equivalent on
+  reading but have no eqy proof.
+* The equivalence proofs of M04, M07, M08, M59, M66 and M71, and the `sat`
+  partitions of M40, use eqy's `sat` strategy, which on the installed
+  Yosys passed a register change that the SymbiYosys engines find
+  different. Only M26's proof uses PDR with a negative control, so the
+  other proofs should be redone that way.
+* `make coverage` was last completed before the forced-fault counts, the
+  eight new cover points and the store engine's step records, so its
+  figures above are from that run, and a cover point that needs sixteen
+  STORE records at once (`c_store_step_queue_full`) is probably missed now.
 * The load engine misses 360 MHz at the slow corner before placement by
   -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
   choice, which visits the ports and their two takes one after the other.
   The automorphism unit missed by -400 ps from the scratchpad write grant
   into its result buffer. Its buffer now reads the RAM and loads its slots
-  from registered state only, but the unit has not been synthesized again.
+  from registered state only, but the unit has not been synthesized again,
+  and neither has the store engine since it took several STORE steps.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
@@ -215,28 +240,13 @@ with its reason.
 * The automorphism unit's checks miss a misrouted word whose residue equals
   that of the correct word (about 1 in 127 per word), and neither check sees
   a wrong row address.
-* Every burst of a constant block is read through port 3, so its beats need
-  no buffer. While port 3 has no free tracker the constant burst waits at the
-  end of the shared burst pipeline and the other streams issue nothing until
-  it is placed.
-* Mutants M79 and M81 of the store engine survive `test-store` and are
-  listed in `dv/mutants/known_survivors.tsv`; both look equivalent but have
-  no eqy proof yet.
-* A STORE step that is ready but waits for its turn in the store engine's
-  rotation counts as running for its job's watchdog, because the engine
-  reports the start when the step takes its record. Beside ready STOREs of
-  many other jobs at a large log N it waits up to one limb of each of them,
-  which the default budget does not cover.
 * Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
-  hold, and the Murphi models did not check that rule.
-* The full `make mutants` run has not been repeated since M74 and the new
-  load case were added. M22, M73 and M74 were run one row at a time.
-* In the last full `make mutants` run M73 had the verdict build-error, which
-  is not a kill, because its log held no testbench message. Run on its own,
-  the mutated vector unit leaves every key step waiting, four cases fail and
-  the cycle watchdog of `test-vmu` ends the test at cycle 3,000,001, which
-  is a kill. That run took 1,460 s of simulation on a loaded machine, so
-  with its build it comes close to the 2,400 s limit of `run.sh`, and the
-  simulator's buffered output is lost if it is killed.
+  hold, and the Murphi models did not check that rule. The Murphi model of
+  the store pipeline still describes one STORE step at a time.
+* The top-level cases do not check the DETAIL fields of completion and
+  fault records, SEED_ADDR wrap-around, a WDOG_DEFAULT that expires, the
+  fault-record overflow count, or the same-cycle rules of the register
+  map (a set against a write-one-to-clear, CR_HEAD against a record
+  acknowledge, a seed-table clear of VALID against a MOD_CFG write).
