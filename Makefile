@@ -10,7 +10,9 @@ CORES      := $(shell n=$$(nproc); \
                 q=$$(awk '$$1 != "max" { print int(($$1 + $$2 - 1) / $$2) }' /sys/fs/cgroup/cpu.max 2>/dev/null); \
                 if [ -n "$$q" ] && [ "$$q" -lt "$$n" ]; then n=$$q; fi; \
                 if [ "$$n" -lt 1 ]; then n=1; fi; echo $$n)
-JOBS       ?= $(CORES)
+# A C++ compile of the top-level testbench takes about 1.4 GiB, so builds
+# start at most eight jobs, which keeps a run below 16 GiB.
+JOBS       ?= $(shell echo $$(( $(CORES) < 8 ? $(CORES) : 8 )))
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys

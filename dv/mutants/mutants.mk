@@ -4,7 +4,8 @@
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS := $(shell cat dv/mutants/enabled.txt 2>/dev/null)
-MUTANT_JOBS  ?= $(JOBS)
+# a row's build takes up to 2.5 GiB, so at most six run at once
+MUTANT_JOBS  ?= $(shell echo $$(( $(JOBS) < 6 ? $(JOBS) : 6 )))
 
 .PHONY: mutants
 

@@ -73,7 +73,14 @@ with the unit suites, so a row recompiles only the C++ that its change
 touches. A row counts as killed only when its test fails; a build error or
 the wall-clock limit of the runner counts as a failure of the check.
 
-CI_TIME_PLACEHOLDER
+On two cores (`taskset -c 0,1 bash .ci/run`, with other builds on the
+machine's other cores) lint, elaboration and the unit suites took 23
+minutes, `test-top` 30 minutes (11 of them for the testbench build), and the
+mutant rows about 85 seconds of one core each, so the whole run takes about
+110 minutes there, against a target of 50 (see known issues). That run was
+stopped in its mutant rows.
+On six cores (`taskset -c 2-7`) the whole run took 48 minutes and 199
+CPU-minutes.
 
 The following targets run outside CI. Their last results are in the
 measured-results table below, each with the target that produced it.
@@ -149,10 +156,10 @@ Each figure below names the make target that measured it.
 | Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, before its result buffer change, not measured since); every other unit and block +296 ps or more; BC +764 ps; store engine measured before it took several STORE steps | `make synth` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| Top-level cases against the reference model | | 211 cases: 211 passed, no known failures | `make test-top` |
+| Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 74 rows, 9 of them proved equivalent by eqy, none waived; M22, M73 and M74 killed in runs of their own rows; the full run has not been repeated since M74 and the new load case were added (see known issues) | `make mutants`, `make mutants-eqy` |
-| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed, 0 failed (879 s beside the other CI checks) | `make formal` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
+| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
 vector, automorphism and basis conversion units connected as compute clients,
@@ -167,7 +174,13 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* CI_TIME_ISSUE_PLACEHOLDER
+* `.ci/run` takes about 110 minutes on two cores, against a target of 50.
+  The unit suites and `test-top` alone take 53 minutes there, and each of
+  the mutant rows rebuilds its unit testbench on one core. The shared
+  compiler cache serves only about 57% of the compiles, because Verilator
+  inlines the mutated module into code that changes with it. Moving the
+  slowest top-level cases out of CI would save a few minutes only, so none
+  were moved.
 * The key stream may issue 128 bursts beyond its in-order landed count, 64
   at most on one port. The design review's fix for the latency that other
   jobs then see (DR-19 in doc/design_review.rst) is a window of 24 bursts
