@@ -28,7 +28,7 @@ LINT_VLT   := rtl/lint.vlt
 # every file name.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE          := ccache
-export CCACHE_DIR        ?= $(CURDIR)/$(BUILD)/ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
 export CCACHE_NOHASHDIR  := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 export CCACHE_MAXSIZE    ?= 4G
