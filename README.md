@@ -56,9 +56,10 @@ other queues go on.
 
 The test command is `make ci`, which CI calls through `.ci/run` after
 installing the Python packages that the model imports and `ccache`. It runs
-these checks one after the other, each on every core that the run may use
-(`nproc`, which follows `taskset`, lowered by a cgroup quota), and ends with
-one line `ci: N passed, N failed`:
+these checks one after the other, lint and elab side by side, each on the
+cores that the run may use (`nproc`, which follows `taskset`, lowered by a
+cgroup quota, and at most eight build jobs and six mutant rows at once), and
+ends with one line `ci: N passed, N failed`:
 
 | Check | What it runs |
 |---|---|
@@ -78,8 +79,7 @@ machine's other cores) lint, elaboration and the unit suites took 23
 minutes, `test-top` 30 minutes (11 of them for the testbench build), and the
 mutant rows about 85 seconds of one core each, so the whole run takes about
 110 minutes there, against a target of 50 (see known issues). That run was
-stopped in its mutant rows.
-On six cores (`taskset -c 2-7`) the whole run took 48 minutes and 199
+stopped in its mutant rows. On six cores (`taskset -c 2-7`) the whole run took 48 minutes and 199
 CPU-minutes.
 
 The following targets run outside CI. Their last results are in the
