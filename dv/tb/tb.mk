@@ -45,29 +45,27 @@ $(TB_BIN_FULL): $(TB_SRCS) $(TB_RTL)
 # Cases: model files into $(TB_BUILD)/<case>/, then one simulation each
 # ---------------------------------------------------------------------------
 
-test-top: $(TB_BIN)
-	@grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
+# the cases of a list into a build folder, known failures set apart
+define run_case_list
+	@mkdir -p $(2)
+	@grep -v '^\s*\(#\|$$\)' $(1) \
 	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
-	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD) > $(TB_BUILD)/results.txt; \
-	$(TB_DIR)/report.sh $(TB_BUILD)/results.txt $(TB_LIST) $(TB_KNOWN)
+	    $(TB_DIR)/run_case.sh $(TB_BIN) $(2) > $(2)/results.txt; \
+	$(TB_DIR)/report.sh $(2)/results.txt $(1) $(TB_KNOWN)
+endef
+
+test-top: $(TB_BIN)
+	$(call run_case_list,$(TB_LIST),$(TB_BUILD))
 
 # cases whose regions need the full scratchpad, on its own build; outside CI,
 # which builds one testbench only
 test-top-full: $(TB_BIN) $(TB_BIN_FULL)
-	@mkdir -p $(TB_BUILD)_full_cases
-	@grep -v '^\s*\(#\|$$\)' $(TB_FULL_LIST) \
-	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
-	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TB_BUILD)_full_cases > $(TB_BUILD)_full_cases/results.txt; \
-	$(TB_DIR)/report.sh $(TB_BUILD)_full_cases/results.txt $(TB_FULL_LIST) $(TB_KNOWN)
+	$(call run_case_list,$(TB_FULL_LIST),$(TB_BUILD)_full_cases)
 
 # 24 resident limbs at 2^16, alone and beside another job's transfers; too
 # long for CI, so outside test-top
 perf-ntt24: $(TB_BIN) $(TB_BIN_FULL)
-	@mkdir -p $(TBF_BUILD)
-	@grep -v '^\s*\(#\|$$\)' $(TBF_LIST) \
-	  | PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" xargs -P $(TB_PAR) -L 1 \
-	    $(TB_DIR)/run_case.sh $(TB_BIN) $(TBF_BUILD) > $(TBF_BUILD)/results.txt; \
-	$(TB_DIR)/report.sh $(TBF_BUILD)/results.txt $(TBF_LIST) $(TB_KNOWN)
+	$(call run_case_list,$(TBF_LIST),$(TBF_BUILD))
 	@grep -h '^\[[0-9]*\] \(RATE\|WAIT\)' $(TBF_BUILD)/*/sim.log
 
 # ---------------------------------------------------------------------------
