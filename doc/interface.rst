@@ -109,7 +109,9 @@ Register map
 Registers are 32 bits at word-aligned byte addresses. The C header
 ``sw/vz_regs.h`` carries the same map. Access types are RO (read only), RW,
 W1C (write one to clear), WO (write only, reads return zero) and WC (any
-write clears).
+write clears, whatever the data). Write-only registers hold no state and
+have no reset value. Bits outside the listed fields read zero and ignore
+writes.
 
 Global registers
 ----------------
@@ -170,8 +172,8 @@ The global registers are listed below.
      - IRQ_STATUS
      - W1C
      - 0x0
-     - [15:0] CPL (a completion record of queue q was written), [16] FAULT
-       (a fault record was pushed), [17] QSTOP (a queue stopped)
+     - [15:0] CPL (a completion record of queue q was acknowledged), [16]
+       FAULT (a fault record was pushed), [17] QSTOP (a queue stopped)
    * - 0x024
      - IRQ_ENABLE
      - RW
@@ -208,7 +210,7 @@ The global registers are listed below.
      - RO
      - 0x0
      - [5:0] records in the fault-record queue, [31:16] records dropped
-       because the queue was full (saturating)
+       because the queue was full (saturating, cleared only by reset)
    * - 0x044
      - FAULT_POP
      - WO
@@ -251,7 +253,8 @@ The global registers are listed below.
      - writes the word at SEED_ADDR, then SEED_ADDR increments
 
 The counters saturate at 2^32-1. A counter and its clear in the same cycle
-give zero. Where hardware sets a W1C bit in the cycle that software clears
+give zero. SEED_ADDR wraps from 0x3FFF to zero, and software must not write
+SEED_DATA while SEED_ADDR is at or above 15,360 (past modulus 59). Where hardware sets a W1C bit in the cycle that software clears
 it, the set wins.
 
 Queue registers
@@ -337,6 +340,12 @@ CR_HEAD reset to zero.
 Writes to DR_BASE_LO, DR_BASE_HI, DR_SIZE_LOG, CR_BASE_LO, CR_BASE_HI and
 CR_SIZE_LOG are refused with PSLVERR while ENABLE is set or the queue holds a
 job. DR_TAIL and CR_HEAD may be written at any time.
+
+ENABLE gates descriptor fetches only. A queue whose ENABLE is clear fetches
+no descriptor, while the jobs it already holds run, complete and retire as
+usual. Writing CLEAR_STOP to a queue that is not stopped has no effect. The
+stop cause of Q_STATUS holds the code of the error cause that stopped the
+queue (13, 21 or 22, section `Detected errors`_).
 
 Modulus table
 -------------
@@ -841,7 +850,7 @@ with status INVALID and that rule number, without being admitted.
 A descriptor checksum mismatch or an error response on its fetch is taken as
 transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
 after which the queue stops (Q_STATUS.STOPPED, stop cause DESC_CHECKSUM or
-DESC_READ), a fault record without a job is pushed with the descriptor ring
+DESC_READ, taken from the last fetch), a fault record without a job is pushed with the descriptor ring
 index as DETAIL, and the descriptor is neither admitted nor retired. A fetch
 with both a read error and a checksum mismatch counts as DESC_READ. Other
 queues go on. Writing CLEAR_STOP fetches it again with a fresh refetch
@@ -1523,7 +1532,7 @@ listed below.
      - RING_INDEX
    * - 1
      - 19:16
-     - ATTEMPTS
+     - ATTEMPTS (saturating at 15)
    * - 2
      - 31:0
      - JOB_TAG

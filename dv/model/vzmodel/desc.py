@@ -199,7 +199,7 @@ def cpl_words(job_tag, ring_index, queue, status, attempts, cause=0, rule=0, uni
     words = [0] * 16
     words[0] = job_tag & spec.WORD_MASK
     words[1] = (ring_index & 0xFFFF) | ((queue & 0xF) << 16)
-    words[2] = (status & 0xF) | ((attempts & 0xF) << 4) | ((cause & 0xFF) << 8) | ((rule & 0xFF) << 16)
+    words[2] = (status & 0xF) | ((min(attempts, 15) & 0xF) << 4) | ((cause & 0xFF) << 8) | ((rule & 0xFF) << 16)
     words[3] = (unit & 0xF) | ((step & 0xF) << 4) | ((limb & 0x7F) << 8)
     words[4] = detail & spec.WORD_MASK
     words[5] = (detail >> 32) & spec.WORD_MASK
@@ -211,7 +211,7 @@ def fault_words(queue, has_job, cause, unit=0, step=0, limb=0, ring_index=0, att
     words = [0] * 5
     words[0] = ((queue & 0xF) | ((1 << 4) if has_job else 0) | ((cause & 0xFF) << 8)
                 | ((unit & 0xF) << 16) | ((step & 0xF) << 20) | ((limb & 0x7F) << 24))
-    words[1] = (ring_index & 0xFFFF) | ((attempts & 0xF) << 16)
+    words[1] = (ring_index & 0xFFFF) | ((min(attempts, 15) & 0xF) << 16)
     words[2] = job_tag & spec.WORD_MASK
     words[3] = detail & spec.WORD_MASK
     words[4] = (detail >> 32) & spec.WORD_MASK

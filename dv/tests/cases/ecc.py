@@ -98,13 +98,24 @@ def scrub_program(script, case, out):
     emit.finish(script, case, out)
 
 
+def then_clear(program, counter):
+    """After the case, a write of zero clears the counter."""
+
+    def cleared(script, case, out):
+        program(script, case, out)
+        script.wr(counter, 0)
+        script.rd(counter, 0)
+
+    return cleared
+
+
 def build(variant, seed):
     case = Case("ecc:%s" % variant, seed)
     for index, q in enumerate(ntt_primes(12, 8)):
         case.modulus(index, q)
     queue = case.queue(0, dr_size_log=2, cr_size_log=2)
 
-    if variant in ("spad_single", "spad_double"):
+    if variant in ("spad_single", "spad_double", "corr_clear", "uncorr_clear"):
         # eight limbs loaded whole before the STORE reads them
         mods = list(range(8))
         src = case.limbs(12, mods)
@@ -112,9 +123,13 @@ def build(variant, seed):
         job = queue.job(log_n=12, region_slots=8, window=Case.window_of(dst))
         load = job.load(src, slot=0)
         job.store(dst, slot=0, producer=load, sync_whole=True)
-        bits = 1 if variant == "spad_single" else 2
+        bits = 1 if variant in ("spad_single", "corr_clear") else 2
         job.spad_flip(load, FLIP_WORD, bits)
         case.program = spad_program(src, ONE_BIT if bits == 1 else TWO_BITS)
+        if variant == "corr_clear":
+            case.program = then_clear(case.program, spec.REG_ECC_CORR)
+        elif variant == "uncorr_clear":
+            case.program = then_clear(case.program, spec.REG_ECC_UNCORR)
 
     elif variant == "seed_double":
         # a job of queue 0 retries after a write error while queue 1 reads a

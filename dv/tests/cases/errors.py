@@ -303,6 +303,43 @@ def build(variant, seed):
         case.write_error(queue.cr_base, spec.RESP_SLVERR, 1)
         case.program = cpl_okay_program(queue.cr_base)
 
+    elif variant == "attempts_saturate":
+        # RETRY_LIMIT 15: sixteen attempts, each failing its first LOAD burst,
+        # and ATTEMPTS saturates at 15 in both records
+        case.retry_limit = 15
+        case.write_retry_limit = True
+        job = queue.job(log_n=12, region_slots=9, window=Case.window_of(dst))
+        load = job.load(src, slot=0, extent=(src.addr + spec.BURST_BYTES, src.kib - 1))
+        transform = job.ntt(3, 0, 0, 3, 6, producer=load)
+        job.store(dst, slot=3, producer=transform)
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+
+    elif variant in ("check_order_range", "check_order_trailer"):
+        # several checks of limb 1 fail on every attempt: a word not below q
+        # (first variant only), a wrong trailer field and a wrong checksum
+        ntt_job(queue, src, dst)
+        q = case.moduli[1].q
+        data = src.data[1].copy()
+        data[300] = q + 5 if variant == "check_order_range" else (int(data[300]) + 1) % q
+        case.mem.write(src.limb_addr(1), data)
+        word = int(case.mem.read(src.limb_addr(1) + 4 * n + 4, 1)[0])
+        if variant == "check_order_range":
+            word = (word & ~0x3F) | 2
+        else:
+            word = (word & ~0x1F00) | (13 << 8)
+        case.mem.write(src.limb_addr(1) + 4 * n + 4, [word])
+
+    elif variant == "desc_read_and_checksum":
+        # every fetch of descriptor 0 has both a DECERR and a flipped bit: the
+        # stop cause is DESC_READ; after CLEAR_STOP the flip alone stops it
+        # with DESC_CHECKSUM
+        ntt_job(queue, src, dst)
+        beat = queue.dr_base + 2 * spec.BEAT_BYTES
+        case.flip(beat, 3, 17, 0)
+        case.read_error(beat, spec.RESP_DECERR, case.retry_limit + 1)
+        queue.clear_stops = 1
+        case.program = stop_then_clear(spec.CAUSE_DESC_READ)
+
     else:
         raise ValueError("unknown variant %s" % variant)
     return case

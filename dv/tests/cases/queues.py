@@ -63,6 +63,68 @@ def dependency_program(script, case, out):
     emit.finish(script, case, out)
 
 
+
+def disabled_program(held):
+    """Descriptors of a disabled queue are not fetched. A job fetched before
+    ENABLE is cleared still runs and retires, and while it holds its entry the
+    ring registers refuse writes."""
+
+    def program(script, case, out):
+        reg = lambda offset: spec.queue_reg(2, offset)
+        ring_base = case.queues[2].dr_base & 0xFFFF_FC00
+        emit.setup(script, case)
+
+        # disabled: the pending descriptor stays in memory
+        script.wr(reg(spec.Q_CTRL), 0)
+        script.wr(reg(spec.Q_DR_TAIL), 1)
+        script.add("idle", 3000)
+        script.rd(reg(spec.Q_DR_HEAD), 0, 0xFFFF)
+        script.rd(reg(spec.Q_CR_TAIL), 0, 0xFFFF)
+        script.rd(reg(spec.Q_STATUS), 0, 0x1F0001)
+        script.rd(spec.REG_STATUS, spec.STATUS_IDLE, spec.STATUS_IDLE | spec.STATUS_JOBS_MASK)
+
+        # enabled until the job holds its entry, then disabled again
+        script.wr(reg(spec.Q_CTRL), spec.Q_CTRL_ENABLE)
+        script.add("wait_held", held)
+        script.wr(reg(spec.Q_CTRL), 0)
+        script.wr(reg(spec.Q_DR_TAIL), 2)
+        script.rd(reg(spec.Q_STATUS), 1 << 16, 0x1F0001)
+        script.rd(spec.REG_STATUS, 1 << 8, spec.STATUS_IDLE | spec.STATUS_JOBS_MASK)
+        script.add("wre", reg(spec.Q_DR_BASE_LO), 0)
+        script.add("wre", reg(spec.Q_CR_SIZE_LOG), 0)
+        script.rd(reg(spec.Q_DR_BASE_LO), ring_base)
+        script.rd(reg(spec.Q_CR_SIZE_LOG), case.queues[2].cr_size_log, 0xF)
+
+        # the fetched job retires, the second descriptor waits for ENABLE
+        script.add("pollt", reg(spec.Q_CR_TAIL), 1, 0xFFFF, 40000)
+        script.add("idle", 3000)
+        script.rd(reg(spec.Q_DR_HEAD), 1, 0xFFFF)
+        script.rd(reg(spec.Q_CR_TAIL), 1, 0xFFFF)
+        script.rd(reg(spec.Q_STATUS), 0, 0x1F0001)
+        script.wr(reg(spec.Q_CTRL), spec.Q_CTRL_ENABLE)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def failed_clear_program(held):
+    """QUEUE_FAILED is set by the INVALID job and cleared while the WAIT_PREV
+    job still waits for the job before it, whose B is withheld."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        emit.doorbells(script, case)
+        script.add("wait_held", held)
+        script.poll(spec.REG_QUEUE_FAILED, 1 << 6, 0xFFFF)
+        script.wr(spec.REG_QUEUE_FAILED, 1 << 6)
+        script.rd(spec.REG_QUEUE_FAILED, 0, 0xFFFF)
+        script.rd(spec.queue_reg(6, spec.Q_CR_TAIL), 1, 0xFFFF)
+        script.add("bheld", held)
+        emit.finish(script, case, out)
+
+    return program
+
+
 def ntt_job(queue, src, dst, log_n, inverse=False, **kwargs):
     count = src.count
     job = queue.job(log_n=log_n, region_slots=3 * count, window=Case.window_of(dst), **kwargs)
@@ -212,6 +274,31 @@ def build(variant, seed):
                 mods = [number + qid]
                 ntt_job(other, case.limbs(12, mods), case.out_limbs(12, mods), 12)
         case.timeout = 400_000
+
+    elif variant == "disabled":
+        # two jobs in queue 2: the first is run with ENABLE set only until its
+        # STORE holds a B, the second is rung while ENABLE is clear
+        queue = case.queue(2, dr_size_log=2, cr_size_log=2)
+        dst = case.out_limbs(12, [0])
+        ntt_job(queue, case.limbs(12, [0]), dst, 12)
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]), 12)
+        case.hold_b(dst.limb_addr(0), 3000)
+        case.timeout = 300_000
+        case.program = disabled_program(dst.limb_addr(0))
+
+    elif variant == "failed_clear_early":
+        # an INVALID job, an OK job whose first B is withheld, then a WAIT_PREV
+        # job; QUEUE_FAILED is cleared before the OK job retires, so the
+        # WAIT_PREV job samples it clear and runs
+        queue = case.queue(6, dr_size_log=2, cr_size_log=2)
+        bad = ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]), 12)
+        bad.steps[1][1] = (bad.steps[1][1] & ~0x7F) | 70
+        dst = case.out_limbs(12, [1])
+        ntt_job(queue, case.limbs(12, [1]), dst, 12)
+        ntt_job(queue, case.limbs(12, [2]), case.out_limbs(12, [2]), 12, wait_prev=True)
+        case.hold_b(dst.limb_addr(0), 4000)
+        queue.failed_clears = {2}
+        case.program = failed_clear_program(dst.limb_addr(0))
 
     else:
         raise ValueError("unknown variant %s" % variant)

@@ -6,6 +6,7 @@ from vzmodel import Case
 from vzmodel import emit
 from vzmodel import spec
 from vzmodel.arith import ntt_primes
+from vzmodel.engine import Abort
 
 ALL_ONES = spec.WORD_MASK
 PATTERN  = 0x5A5A_5A5A
@@ -174,6 +175,64 @@ def clear_program(script, case, out):
     script.rd(spec.REG_FAULT_COUNT, 0)
 
 
+def reserved_program(script, case, out):
+    """Bits outside the defined fields read zero, after writes of all ones."""
+    script.poll(spec.REG_STATUS, spec.STATUS_CLEAR_DONE, spec.STATUS_CLEAR_DONE)
+    for addr in RW_GLOBALS:
+        script.wr(addr, ALL_ONES)
+        script.rd(addr, spec.DEFINED_BITS[addr])
+        script.wr(addr, reset_value(addr))
+    script.rd(spec.REG_STATUS, spec.STATUS_CLEAR_DONE | spec.STATUS_IDLE)
+    for addr in COUNTERS + (spec.REG_IRQ_STATUS, spec.REG_QUEUE_FAILED, spec.REG_FAULT_COUNT):
+        script.rd(addr, 0)
+
+    reg = lambda offset: spec.queue_reg(11, offset)
+    bits = spec.Q_DEFINED_BITS
+    for offset in RING_SETUP + (spec.Q_DR_TAIL, spec.Q_CR_HEAD):
+        script.wr(reg(offset), ALL_ONES)
+    for offset in (spec.Q_DR_BASE_LO, spec.Q_DR_BASE_HI, spec.Q_CR_BASE_LO, spec.Q_CR_BASE_HI):
+        script.rd(reg(offset), bits[offset])
+    script.wr(reg(spec.Q_DR_SIZE_LOG), ALL_ONES)
+    script.wr(reg(spec.Q_CR_SIZE_LOG), ALL_ONES)
+    for offset in (spec.Q_DR_SIZE_LOG, spec.Q_CR_SIZE_LOG):
+        script.rd(reg(offset), bits[offset])
+    for offset in (spec.Q_DR_HEAD, spec.Q_DR_TAIL, spec.Q_CR_HEAD, spec.Q_CR_TAIL, spec.Q_STATUS):
+        script.rd(reg(offset), 0)
+    script.wr(reg(spec.Q_DR_TAIL), ALL_ONES)
+    script.rd(reg(spec.Q_DR_TAIL), bits[spec.Q_DR_TAIL])
+    script.wr(reg(spec.Q_CR_HEAD), ALL_ONES)
+    script.rd(reg(spec.Q_CR_HEAD), bits[spec.Q_CR_HEAD])
+    for offset in RING_SETUP:
+        script.wr(reg(offset), 0)
+    script.wr(reg(spec.Q_CTRL), ALL_ONES)
+    script.rd(reg(spec.Q_CTRL), spec.Q_CTRL_ENABLE)
+    script.wr(reg(spec.Q_CTRL), 0)
+
+    mod = lambda offset: spec.mod_reg(40, offset)
+    for offset, defined in sorted(spec.MOD_DEFINED_BITS.items()):
+        script.wr(mod(offset), ALL_ONES)
+        script.rd(mod(offset), defined)
+    script.wr(mod(spec.MOD_CFG), 0)
+    script.rd(mod(spec.MOD_CFG), 0)
+
+    emit.standard_program(script, case, out)
+
+
+def irq_program(script, case, out):
+    """Only FAULT is enabled while the jobs run, so the host's wait for the
+    interrupt ends only through the fault record. FAULT left set but masked
+    then keeps irq_o low."""
+    emit.setup(script, case)
+    script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_FAULT)
+    emit.doorbells(script, case)
+    script.add("cpl")
+    script.rd(spec.REG_IRQ_STATUS, spec.IRQ_FAULT, 0x3FFFF)
+    script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_QSTOP | 0xFFFF)
+    script.add("irq_low")
+    script.wr(spec.REG_IRQ_ENABLE, 0xFFFF)
+    emit.finish(script, case, out)
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -191,10 +250,11 @@ def build(variant, seed):
     for index, q in enumerate(ntt_primes(12, 3)):
         case.modulus(index, q)
 
-    if variant in ("reset_values", "access"):
+    if variant in ("reset_values", "access", "reserved_bits"):
         queue = case.queue(7, dr_size_log=1, cr_size_log=1)
         ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
-        case.program = reset_program if variant == "reset_values" else access_program
+        case.program = {"reset_values": reset_program, "access": access_program,
+                        "reserved_bits": reserved_program}[variant]
 
     elif variant == "clear_bits":
         # a job retried once, a rejected job and a job that faults, each in its
@@ -212,6 +272,27 @@ def build(variant, seed):
         ntt_job(faulted, src, case.out_limbs(12, [2]))
         case.read_error(src.limb_addr(0) + 5 * spec.BURST_BYTES, spec.RESP_SLVERR, 0)
         case.program = clear_program
+
+    elif variant == "wdog_default":
+        # WDOG_DEFAULT of one cycle times out the job whose budget is zero; the
+        # next job names its own budget and runs
+        case.registers = [(spec.REG_WDOG_DEFAULT, 1)]
+        queue = case.queue(1, dr_size_log=1, cr_size_log=1)
+        timed_out = ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        timed_out.forced_abort = Abort(spec.CAUSE_WATCHDOG, unit=None)
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1])).wdog_budget = 0x0004_0000
+
+    elif variant == "irq_fault":
+        # a job that faults on its first attempt, then a clean job
+        case.irq = True
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        queue = case.queue(3, dr_size_log=1, cr_size_log=1)
+        src = case.limbs(12, [0])
+        ntt_job(queue, src, case.out_limbs(12, [0]))
+        case.read_error(src.limb_addr(0) + 2 * spec.BURST_BYTES, spec.RESP_SLVERR, 1)
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        case.program = irq_program
 
     else:
         raise ValueError("unknown variant %s" % variant)
