@@ -725,7 +725,7 @@ the extent, EXTENT_BASE <= A and A + L <= EXTENT_BASE + 1024*EXTENT_LEN
 (cause LOAD_EXTENT), a STORE burst
 inside the job's write window (cause WINDOW), and the region words of every
 granule inside the job's region of REGION_SLOTS*N words (cause REGION). A
-failing check is an uncorrected error of the job (section `Errors`_) and the
+failing check is an uncorrected error of the job (section `Detected errors`_) and the
 burst is not issued. An address at or past 2^48 fails the window or extent
 check. With GRANULE 0 the region check covers the whole limb when its first
 burst is issued.

@@ -1,0 +1,480 @@
+..
+   =============================================================================
+   checklist.rst : interface items and the tests that check them
+   =============================================================================
+
+###################
+Interface Checklist
+###################
+
+.. sectnum::
+
+Every register, field, status code, error cause and ordering rule of the
+Interface Datasheet is listed here with the test that checks it. A test is a
+top-level case (``file:variant``, run with its fixed seed from the top-level
+case list), a unit testbench (its make target) or the register header check
+(``make test-regs``). An item marked none has no check yet, and the reason is
+given where it is not obvious.
+
+Register reset values and access types are also checked against the C
+header by ``make test-regs``, which parses the register tables of the
+Interface Datasheet.
+
+Ports and reset
+===============
+
+The port and reset items are listed below.
+
+.. list-table:: Ports and reset
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Item
+     - Datasheet section
+     - Check
+   * - Zero wait states outside reset (PREADY in the access phase)
+     - Ports
+     - every case (the host fails an access with a wait state)
+   * - Unmapped address: PSLVERR, reads return zero
+     - Ports
+     - apb:registers, regs:access
+   * - PADDR[1:0] not zero is unmapped
+     - Ports
+     - regs:access
+   * - PSTRB ignored, every write a full word
+     - Ports
+     - none (the host drives PSTRB all ones)
+   * - Write to a read-only register or a refused write: PSLVERR, no effect
+     - Ports, Register map
+     - apb:registers, regs:access
+   * - AXI bursts: AxSIZE 6, INCR, AxLEN 15 on 1 KiB or AxLEN 0, no 4 KiB crossing
+     - Ports
+     - every case (memory model checks every AR and AW)
+   * - Presented AR, AW and W held until taken
+     - Ports
+     - every case (memory model assertions)
+   * - Writes only inside a job's window or a completion ring
+     - Ports, Abort, fence and retry
+     - every case (memory model)
+   * - BREADY high outside reset, RREADY low only with a full skid buffer
+     - Ports
+     - none
+   * - Read data in any order across IDs
+     - Ports
+     - every case (memory model returns due bursts at random)
+   * - Valid, ready, PREADY and irq_o low during the internal reset
+     - Reset
+     - every case (testbench check inside reset)
+   * - APB access started in reset completes with wait states
+     - Reset
+     - reset:mid_traffic
+   * - Reset clears queues, pointers, job table and VALID bits
+     - Reset
+     - reset:mid_traffic, regs:reset_values
+   * - Responses to requests issued before reset never arrive
+     - Reset
+     - reset:mid_traffic
+   * - CLEAR_DONE low until the clear sweep ends, no fetch before it
+     - Reset
+     - regs:reset_values, every case (polls CLEAR_DONE)
+
+Registers
+=========
+
+Global registers
+----------------
+
+The global registers and their fields are listed below.
+
+.. list-table:: Global registers
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Item
+     - Datasheet section
+     - Check
+   * - ID, RO, 0x565A0001
+     - Global registers
+     - regs:reset_values, regs:access, apb:registers
+   * - CTRL.SCRUB_EN, RW, 0
+     - Global registers
+     - regs:access, ecc:scrub_double
+   * - STATUS, RO, 0x2: CLEAR_DONE and IDLE
+     - Global registers
+     - regs:reset_values, every case (finish)
+   * - STATUS[13:8] jobs in the table
+     - Global registers
+     - queues:disabled, every case (zero at the end)
+   * - STATUS[21:16] QUARANTINED
+     - Global registers
+     - errors:drain_timeout, lifecycle:lc3_late_slverr
+   * - RETRY_LIMIT, RW, 2: job retries
+     - Global registers
+     - errors:retry_limit, errors:lc2_write_retry, errors:attempts_saturate
+   * - RETRY_LIMIT as refetch limit
+     - Global registers, Validation
+     - errors:desc_decerr_stop, errors:desc_checksum_stop
+   * - RETRY_LIMIT as completion rewrite limit
+     - Global registers, Steps and progress
+     - errors:cpl_write_stop, errors:lc4_cpl_order
+   * - WDOG_DEFAULT, RW, 0x00100000, used for a zero budget
+     - Global registers
+     - regs:access, regs:wdog_default
+   * - DRAIN_TIMEOUT, RW, 0x00010000
+     - Global registers
+     - regs:access, errors:drain_timeout, errors:b_withheld
+   * - STARVE_LIMIT, RW, 0x00100000
+     - Global registers, Admission and regions
+     - regs:access, queues:ring_full_others, test-cmd
+   * - SCRUB_INTERVAL, RW, 0x1000, [23:0]
+     - Global registers
+     - regs:access, ecc:scrub_double
+   * - IRQ_STATUS.CPL[q] set when the record is acknowledged
+     - Global registers
+     - queues:multi, errors:cpl_tail_okay
+   * - IRQ_STATUS.FAULT
+     - Global registers
+     - regs:irq_fault, every FAULT case (final read)
+   * - IRQ_STATUS.QSTOP
+     - Global registers
+     - errors:desc_decerr_stop, errors:cpl_write_stop
+   * - IRQ_STATUS W1C, only bits written as one
+     - Global registers
+     - regs:clear_bits
+   * - IRQ_ENABLE, RW, 0, same bits as IRQ_STATUS
+     - Global registers
+     - regs:access, apb:registers
+   * - QUEUE_FAILED, W1C, set by a retirement other than OK
+     - Global registers
+     - regs:clear_bits, queues:dependency_chain
+   * - ECC_CORR counts corrections, any write clears
+     - Global registers
+     - ecc:spad_single, bcu:const_single, ecc:corr_clear
+   * - ECC_UNCORR counts double errors, any write clears
+     - Global registers
+     - ecc:spad_double, ecc:scrub_double, ecc:uncorr_clear
+   * - JOB_ERR counts aborted attempts, any write clears
+     - Global registers
+     - regs:clear_bits, every case (finish)
+   * - RETRIES counts retries, any write clears
+     - Global registers
+     - regs:clear_bits, every case (finish)
+   * - Counters saturate at 2^32-1
+     - Global registers
+     - test-integrity (counters and clears)
+   * - Counter increment and clear in one cycle give zero
+     - Global registers
+     - test-integrity (counters and clears)
+   * - W1C set and clear in one cycle: set wins
+     - Global registers
+     - none
+   * - FAULT_COUNT[5:0] records held
+     - Global registers
+     - every FAULT case (faults popped by count)
+   * - FAULT_COUNT[31:16] dropped records, saturating, cleared by reset only
+     - Global registers
+     - test-integrity (fault queue overflow); every case reads zero
+   * - FAULT_POP, WO: removes the head, harmless when empty
+     - Global registers
+     - regs:access, every FAULT case
+   * - FAULT_REC0 to FAULT_REC4, RO, zero when empty
+     - Global registers
+     - regs:reset_values, regs:access
+   * - SEED_ADDR, RW, 0, [13:0], increments on SEED_DATA
+     - Global registers
+     - apb:registers, test-cmd (registers)
+   * - SEED_ADDR wraps from 0x3FFF to zero
+     - Global registers
+     - none
+   * - SEED_DATA, WO, reads zero, writes the seed word
+     - Global registers
+     - regs:access, every NTT case
+   * - Bits outside the fields read zero
+     - Register map
+     - regs:reserved_bits, test-cmd (registers)
+
+Queue registers
+---------------
+
+The queue registers and the rules for writing them are listed below.
+
+.. list-table:: Queue registers
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Item
+     - Datasheet section
+     - Check
+   * - DR_BASE_LO, RW, 0, bits [9:0] read zero
+     - Queue registers
+     - apb:registers, regs:access
+   * - DR_BASE_HI, RW, 0, [15:0]
+     - Queue registers
+     - apb:registers, regs:access
+   * - DR_SIZE_LOG, RW, 0, clears DR_HEAD and DR_TAIL
+     - Queue registers
+     - apb:registers, regs:access
+   * - DR_SIZE_LOG clears the fetch pointer
+     - Queue registers
+     - none (a rerun of one ring index needs a testbench change)
+   * - DR_HEAD, RO, oldest descriptor not retired
+     - Queue registers
+     - every case (finish), errors:cpl_tail_okay
+   * - DR_TAIL, RW, doorbell
+     - Queue registers
+     - every case, queues:multi (two doorbells)
+   * - CR_BASE_LO, RW, 0, bits [5:0] read zero
+     - Queue registers
+     - apb:registers, regs:access
+   * - CR_BASE_HI, RW, 0
+     - Queue registers
+     - regs:access
+   * - CR_SIZE_LOG, RW, 0, clears CR_HEAD and CR_TAIL
+     - Queue registers
+     - apb:registers, regs:access
+   * - CR_HEAD, RW, 0
+     - Queue registers
+     - every case (host advances it), queues:ring_full
+   * - CR_TAIL, RO, advances on OKAY
+     - Queue registers
+     - every case (finish), errors:cpl_tail_okay
+   * - Q_CTRL.ENABLE gates fetches, held jobs still retire
+     - Queue registers
+     - queues:disabled
+   * - Q_CTRL.CLEAR_STOP reads zero, restarts a stopped queue
+     - Queue registers
+     - errors:desc_decerr_stop, errors:cpl_write_stop, regs:access
+   * - Q_STATUS.STOPPED and stop cause
+     - Queue registers
+     - errors:desc_checksum_stop, errors:desc_decerr_stop, errors:cpl_write_stop, errors:desc_read_and_checksum
+   * - Q_STATUS[20:16] jobs of the queue
+     - Queue registers
+     - queues:ring_full, queues:disabled
+   * - Ring writes refused while ENABLE is set
+     - Queue registers
+     - apb:registers, regs:access
+   * - Ring writes refused while the queue holds a job
+     - Queue registers
+     - queues:disabled
+   * - Ring entry address, base plus index modulo 2^v
+     - Queue registers
+     - every case, stress:ring_wrap
+   * - Ring indices wrap at 2^16
+     - Queue registers
+     - none
+
+Modulus table
+-------------
+
+The modulus table items are listed below.
+
+.. list-table:: Modulus table
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Item
+     - Datasheet section
+     - Check
+   * - MOD_Q, MOD_MU_LO, MOD_MU_HI, RW, [0] of MU_HI only
+     - Modulus table
+     - regs:access, apb:registers
+   * - MOD_CFG K, MAX_LOG_N, VALID; VALID resets to zero
+     - Modulus table
+     - regs:reset_values, regs:access, validation:rule_08, validation:rule_08b
+   * - Seed-table double error clears VALID until MOD_CFG is written
+     - Modulus table, Seed table
+     - ecc:seed_double, test-cmd (modulus table)
+   * - Modulus-table double error (MOD_DED)
+     - Modulus table, Errors
+     - ecc:mod_double
+
+Status codes
+============
+
+The status codes and the completion record fields that go with them are
+listed below.
+
+.. list-table:: Status codes
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Item
+     - Datasheet section
+     - Check
+   * - OK: all steps done, writes acknowledged, no uncorrected error
+     - Completion record
+     - every case
+   * - INVALID with the number of the first failing rule
+     - Validation
+     - validation:rule_01 to rule_14, validation:rule_order, vmu, aut and bcu rule cases
+   * - FAULT after the last allowed retry, with a fault record
+     - Abort, fence and retry
+     - errors:flip_persist, errors:retry_limit, errors:slverr_last_persist
+   * - FAULT on drain timeout without retry
+     - Abort, fence and retry
+     - errors:drain_timeout, errors:b_withheld
+   * - DEPENDENCY for WAIT_PREV after a failed predecessor
+     - Admission and regions
+     - queues:dependency_chain
+   * - ATTEMPTS: attempts run, zero for INVALID and DEPENDENCY
+     - Completion record
+     - validation cases, queues:dependency_chain, errors:flip_once
+   * - ATTEMPTS saturates at 15
+     - Completion record, Fault records
+     - errors:attempts_saturate
+   * - CAUSE of the last abort, also for an OK job with retries
+     - Completion record
+     - errors:flip_once, errors:slverr_last_once
+   * - UNIT, STEP and LIMB of the cause
+     - Completion record
+     - errors cases where the specification fixes them
+   * - DETAIL of the completion and fault records
+     - Completion record, Errors
+     - none at the top level (masked by the model)
+
+Error causes
+============
+
+Every cause of the Detected errors table and every rule on how causes are
+reported is listed below.
+
+.. list-table:: Error causes
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cause or rule
+     - Check
+   * - 1 RESIDUE
+     - bcu:lane_residue, vmu:residue_lane, abort:decerr_flood
+   * - 2 NTT_SUM
+     - errors:ntt_sum
+   * - 3 AUT_SUM
+     - errors:aut_sum
+   * - 4 LOAD_CHECKSUM
+     - errors:flip_once, errors:flip_persist, vmu:key_checksum_once
+   * - 5 LOAD_RANGE
+     - errors:range, vmu:key_range
+   * - 6 SPAD_DED
+     - ecc:spad_double
+   * - 7 SEED_DED
+     - ecc:seed_double
+   * - 8 READ_SLVERR
+     - errors:slverr_last_once, errors:slverr_last_persist
+   * - 9 READ_DECERR
+     - errors:decerr_data, abort:decerr_flood
+   * - 10 WRITE_SLVERR
+     - errors:bresp_slverr
+   * - 11 WRITE_DECERR
+     - errors:bresp_decerr_persist
+   * - 12 WINDOW
+     - errors:window
+   * - 13 DESC_CHECKSUM (queue error)
+     - errors:desc_flip_once, errors:desc_checksum_stop
+   * - 14 WATCHDOG
+     - errors:watchdog, regs:wdog_default
+   * - 15 REGION
+     - errors:region, errors:region_neighbour
+   * - 16 DRAIN_TIMEOUT
+     - errors:drain_timeout, errors:b_withheld
+   * - 17 LOAD_EXTENT
+     - errors:extent, errors:extent_top, errors:attempts_saturate
+   * - 18 TRAILER
+     - errors:trailer, errors:flip_trailer, vmu:key_trailer, vmu:const_trailer
+   * - 19 SCRUB_DED (block error)
+     - ecc:scrub_double
+   * - 20 MOD_DED
+     - ecc:mod_double
+   * - 21 CPL_WRITE (queue error)
+     - errors:cpl_write_stop, errors:lc4_cpl_order
+   * - 22 DESC_READ (queue error)
+     - errors:desc_decerr_once, errors:desc_decerr_stop
+   * - 23 CONST_DED
+     - bcu:const_ded_retry
+   * - EXOKAY taken as SLVERR on R and B
+     - errors:exokay_read, errors:exokay_write
+   * - LOAD_RANGE before TRAILER before LOAD_CHECKSUM
+     - errors:check_order_range, errors:check_order_trailer
+   * - Read error and checksum mismatch on one fetch count as DESC_READ
+     - errors:desc_read_and_checksum
+   * - Events of several units in one cycle: lowest unit number reported
+     - test-integrity (first error wins)
+
+Ordering rules
+==============
+
+The ordering rules of the Ordering table and of the sections on steps,
+admission, retirement and abort are listed below.
+
+.. list-table:: Ordering rules
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Rule
+     - Datasheet section
+     - Check
+   * - Jobs retire in ring order within a queue
+     - Steps and progress
+     - every case with several jobs in a queue (records compared in order)
+   * - Record acknowledged, then CR_TAIL, then DR_HEAD and CPL
+     - Steps and progress
+     - errors:cpl_tail_okay
+   * - At most one completion record outstanding per queue
+     - Descriptor and completion traffic
+     - every case (memory model)
+   * - Completion ring full stops retiring, jobs still run
+     - Ordering
+     - queues:ring_full, queues:ring_full_others
+   * - CR_HEAD written in the cycle a record is acknowledged
+     - Ordering
+     - none
+   * - DR_TAIL written while the queue runs
+     - Ordering
+     - queues:multi, stress:ring_wrap
+   * - WAIT_PREV admitted after every earlier job retired
+     - Admission and regions
+     - queues:wait_prev, queues:multi
+   * - QUEUE_FAILED sampled when the predecessors have retired
+     - Admission and regions, Ordering
+     - queues:failed_clear_early, queues:dependency_chain
+   * - A queue holding entries leaves one for every queue holding none
+     - Admission and regions
+     - test-cmd
+   * - Admission frozen for others after STARVE_LIMIT
+     - Admission and regions
+     - queues:ring_full_others, test-cmd
+   * - Steps dispatched in order, limb sync, SYNC_WHOLE and BARRIER
+     - Steps and progress
+     - every case, errors:region (barrier), queues:wdog_queued
+   * - A chained STORE never writes data a later check rejects
+     - Steps and progress
+     - lifecycle:lc1_dispatch_abort, errors:flip_once
+   * - Writes of an aborted attempt land before the retry's
+     - Abort, fence and retry, Ordering
+     - errors:lc2_write_retry, errors:store_not_stalled
+   * - Abort bound of 64 cycles: no new AR or AW, WSTRB zero
+     - Abort, fence and retry
+     - abort:ready_low, abort:decerr_flood
+   * - Other jobs and queues not stalled by an abort
+     - Abort, fence and retry
+     - errors:store_not_stalled, errors:b_withheld, errors:mixed
+   * - Watchdog counts only running steps
+     - Abort, fence and retry
+     - queues:wdog_queued
+   * - STORE steps of several jobs served in rotation
+     - Store steps, Ordering
+     - errors:store_not_stalled, aut:store_beside, vmu:store_beside_mul
+   * - Two jobs on one address, LOAD and STORE of two jobs, steps without dependency
+     - Ordering
+     - not checked: the order is free (the model rejects such cases)
+   * - Entry reused only after retirement and every transaction
+     - Job lifecycle
+     - lifecycle:lc7_entry_reuse, lifecycle:lc3_late_slverr
+   * - Late B error against the close handshake
+     - Job lifecycle
+     - lifecycle:lc6_last_b, test-integrity (close against errors)
+   * - Resubmission into a quarantined window
+     - Job lifecycle
+     - lifecycle:lc5_resubmit
+   * - Scratchpad arbitration and the longest transfer wait
+     - Scratchpad clients, Ordering
+     - test-spad, perf:ntt_load_store
