@@ -183,9 +183,6 @@ The global registers and their fields are listed below.
    * - SEED_ADDR, RW, 0, [13:0], increments on SEED_DATA
      - Global registers
      - apb:registers, test-cmd (registers)
-   * - SEED_ADDR wraps from 0x3FFF to zero
-     - Global registers
-     - none
    * - SEED_DATA, WO, reads zero, writes the seed word
      - Global registers
      - regs:access, every NTT case
@@ -261,7 +258,7 @@ The queue registers and the rules for writing them are listed below.
      - every case, stress:ring_wrap
    * - Ring indices wrap at 2^16
      - Queue registers
-     - none
+     - none (needs 65,536 jobs in one queue)
 
 Modulus table
 -------------

@@ -253,8 +253,8 @@ The global registers are listed below.
      - writes the word at SEED_ADDR, then SEED_ADDR increments
 
 The counters saturate at 2^32-1. A counter and its clear in the same cycle
-give zero. SEED_ADDR wraps from 0x3FFF to zero, and software must not write
-SEED_DATA while SEED_ADDR is at or above 15,360 (past modulus 59). Where hardware sets a W1C bit in the cycle that software clears
+give zero. Software must not write SEED_DATA while SEED_ADDR is at or above
+15,360 (past modulus 59). Where hardware sets a W1C bit in the cycle that software clears
 it, the set wins.
 
 Queue registers
