@@ -325,9 +325,21 @@ listed below.
    * - UNIT, STEP and LIMB of the cause
      - Completion record
      - errors cases where the specification fixes them
-   * - DETAIL of the completion and fault records
+   * - DETAIL of load events in the completion and fault records
      - Completion record, Errors
-     - none at the top level (masked by the model)
+     - errors:detail_slverr_last_persist, errors:detail_extent, errors:detail_range, errors:detail_flip_persist, errors:detail_trailer
+   * - DETAIL of store events (burst address)
+     - Completion record, Errors
+     - errors:detail_window, errors:detail_bresp_decerr_persist, errors:detail_bresp_slverr
+   * - DETAIL of NTT, vector, automorphism, conversion, watchdog and drain events
+     - Completion record, Errors
+     - none at the top level (the model masks DETAIL)
+   * - Queue error record: QUEUE, CAUSE, descriptor ring index as DETAIL
+     - Validation
+     - errors:detail_desc_decerr_stop, errors:detail_desc_checksum_stop
+   * - SCRUB_DED record: UNIT 4, row and bank as DETAIL, QUEUE, STEP and LIMB zero
+     - Scratchpad regions
+     - ecc:detail_scrub_double
 
 Error causes
 ============

@@ -1012,7 +1012,9 @@ zero.
      - address or syndrome of CAUSE
 
 An OK job that needed retries reports the cause of its last abort with
-ATTEMPTS above 1.
+ATTEMPTS above 1. UNIT, STEP, LIMB and DETAIL are those of the error event
+that aborted the last attempt (section Errors of Internal interfaces),
+and the fault record of a FAULT job holds the same values.
 
 Limbs, scratchpad and NTT
 =========================
@@ -1802,9 +1804,12 @@ A unit whose modulus lookup returns ``ded`` raises MOD_DED for the job of
 that limb. The DETAIL of a load event holds the beat's byte address for
 READ_SLVERR and READ_DECERR, the burst address for LOAD_EXTENT, the region
 word address for REGION, the computed checksum in bits 63:32 and the trailer
-value in bits 31:0 for LOAD_CHECKSUM, the expected log N and index in the
-upper word and the trailer's in the lower word for TRAILER, q for LOAD_RANGE
-and the modulus index for MOD_DED. EXOKAY on B or R is taken as SLVERR. The DETAIL of an NTT event
+value in bits 31:0 for LOAD_CHECKSUM, the expected log N and modulus index in
+the upper word and word 1 of the trailer in the lower word, both in the
+layout of trailer word 1, for TRAILER, q for LOAD_RANGE
+and the modulus index for MOD_DED. The DETAIL of a store event holds the
+burst address for WINDOW, WRITE_SLVERR and WRITE_DECERR. EXOKAY on B or R is
+taken as SLVERR. The DETAIL of an NTT event
 holds the check source in bits 63:56 and the pass and beat in bits 15:0; for
 NTT_SUM it holds the reduced sum in bits 63:32 and N times coefficient 0 in
 bits 31:0, and for SEED_DED the seed-table address.

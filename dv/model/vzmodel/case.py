@@ -94,6 +94,8 @@ class Job:
         self.spad_flips = []
         # moduli whose table entry holds a double error while the job runs
         self.bad_moduli = set()
+        # the records compare DETAIL where the specification fixes it
+        self.check_detail = False
 
     @property
     def n(self):
@@ -285,6 +287,8 @@ class Case:
         self.registers = []
         # cycles a retired job may take to leave the job table
         self.idle_wait = 4000
+        # records without a job compare every field that the specification fixes
+        self.check_detail = False
         self.next_addr = self.MEM_START
         self.notes = []
 

@@ -30,9 +30,10 @@ CAUSE_UNIT = {
 class Abort(Exception):
     """First uncorrected error of an attempt."""
 
-    def __init__(self, cause, step=None, limb=None, unit=None, final=False):
+    def __init__(self, cause, step=None, limb=None, unit=None, final=False, detail=None):
         super().__init__(cause)
         self.cause = cause
+        self.detail = detail
         self.final = final
         self.step = step
         self.limb = limb
@@ -374,21 +375,26 @@ class Attempt:
             for offset, (addr, region, granule_region, granule_len) in enumerate(entry["data"]):
                 self._check_region(step.index, limb, granule_region, granule_len)
                 if not _inside(addr, addr + spec.BURST_BYTES, extent):
-                    raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb)
+                    raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb, detail=addr)
                 burst = self._read_burst(addr, step.index, limb)
                 values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS] = burst
             taddr = entry["trailer"]
             if not _inside(taddr, taddr + spec.BEAT_BYTES, extent):
-                raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb)
+                raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb, detail=taddr)
             words, resp = inject.read_beat(taddr, self.model.mem.read(taddr, spec.BEAT_WORDS))
             if resp != spec.RESP_OKAY:
-                raise Abort(self._read_cause(resp), step.index, None if inject.ranged else limb)
+                raise Abort(self._read_cause(resp), step.index, None if inject.ranged else limb,
+                            detail=taddr)
             if np.any(values >= q):
-                raise Abort(spec.CAUSE_LOAD_RANGE, step.index, limb)
+                raise Abort(spec.CAUSE_LOAD_RANGE, step.index, limb, detail=q)
             if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != self.hdr.log_n:
-                raise Abort(spec.CAUSE_TRAILER, step.index, limb)
-            if int(words[0]) != arith.limb_checksum(values, q):
-                raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, limb)
+                expected = (self.hdr.log_n << 8) | mod_index
+                raise Abort(spec.CAUSE_TRAILER, step.index, limb,
+                            detail=expected << 32 | int(words[1]))
+            checksum = arith.limb_checksum(values, q)
+            if int(words[0]) != checksum:
+                raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, limb,
+                            detail=checksum << 32 | int(words[0]))
             for offset, (_, region, _, _) in enumerate(entry["data"]):
                 chunk = values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS]
                 self.region[region:region + spec.BURST_WORDS] = chunk
@@ -406,7 +412,8 @@ class Attempt:
             words, resp = self.model.injector.read_beat(
                 beat_addr, self.model.mem.read(beat_addr, spec.BEAT_WORDS))
             if resp != spec.RESP_OKAY:
-                raise Abort(self._read_cause(resp), s, None if self.model.injector.ranged else limb)
+                raise Abort(self._read_cause(resp), s, None if self.model.injector.ranged else limb,
+                            detail=beat_addr)
             out.append(words)
         return np.concatenate(out).astype(np.uint64)
 
@@ -419,7 +426,7 @@ class Attempt:
             for offset, (addr, region, granule_region, granule_len) in enumerate(entry["data"]):
                 self._check_region(step.index, limb, granule_region, granule_len)
                 if not _inside(addr, addr + spec.BURST_BYTES, window):
-                    raise Abort(spec.CAUSE_WINDOW, step.index, limb)
+                    raise Abort(spec.CAUSE_WINDOW, step.index, limb, detail=addr)
                 if not self.known[region:region + spec.BURST_WORDS].all():
                     raise ModelError("job %#x step %d stores scratchpad words no step wrote"
                                      % (self.hdr.job_tag, step.index))
@@ -432,16 +439,16 @@ class Attempt:
                 resp = self.model.injector.write_burst(addr)
                 if resp != spec.RESP_OKAY:
                     raise Abort(spec.CAUSE_WRITE_DECERR if resp == spec.RESP_DECERR
-                                else spec.CAUSE_WRITE_SLVERR, step.index, limb)
+                                else spec.CAUSE_WRITE_SLVERR, step.index, limb, detail=addr)
             taddr = entry["trailer"]
             if not _inside(taddr, taddr + spec.BEAT_BYTES, window):
-                raise Abort(spec.CAUSE_WINDOW, step.index, limb)
+                raise Abort(spec.CAUSE_WINDOW, step.index, limb, detail=taddr)
             self.model.mem.write(taddr, arith.trailer_words(values, q, mod_index, self.hdr.log_n))
             self.model.wrote_beats(taddr, spec.BEAT_BYTES)
             resp = self.model.injector.write_burst(taddr)
             if resp != spec.RESP_OKAY:
                 raise Abort(spec.CAUSE_WRITE_DECERR if resp == spec.RESP_DECERR
-                            else spec.CAUSE_WRITE_SLVERR, step.index, limb)
+                            else spec.CAUSE_WRITE_SLVERR, step.index, limb, detail=taddr)
 
     def transform(self, step):
         slot_in, slot_out, slot_tmp, slot_tmp2 = step.slots
@@ -495,13 +502,17 @@ class Model:
         self.invalid_moduli.add(index)
 
     def scrub_ded(self, page, word):
-        """A fault record without a job: DETAIL holds the row and bank. Queue,
-        unit, step and limb of such a record are left open."""
+        """A fault record without a job: DETAIL holds the row and bank, UNIT the
+        scratchpad, and queue, step and limb are zero. Only cases that check
+        DETAIL compare the fields besides the cause and the row and bank."""
         row, bank = spec.spad_place(page, word)
         self.out.ecc_uncorr += 1
-        mask = [0x0000_FF10, 0, 0, 0x003F_FFFF, 0]
-        self.push_fault(desc.fault_words(0, False, spec.CAUSE_SCRUB_DED, detail=row << 7 | bank),
-                        mask)
+        if self.case.check_detail:
+            mask = [FULL, FULL, FULL, FULL, FULL]
+        else:
+            mask = [0x0000_FF10, 0, 0, 0x003F_FFFF, 0]
+        self.push_fault(desc.fault_words(0, False, spec.CAUSE_SCRUB_DED, unit=spec.UNIT_SPAD,
+                                         detail=row << 7 | bank), mask)
 
     # bookkeeping -------------------------------------------------------------
 
@@ -557,8 +568,11 @@ class Model:
                     if words is not None:
                         break
                 if words is None:
+                    # DETAIL holds the descriptor ring index
                     mask = [0x0000_FF1F, 0, 0, 0, 0]
-                    self.push_fault(desc.fault_words(qid, False, cause), mask)
+                    if self.case.check_detail:
+                        mask[3] = mask[4] = FULL
+                    self.push_fault(desc.fault_words(qid, False, cause, detail=index), mask)
                     self.out.irq_status |= spec.IRQ_QSTOP
                     if clear_stops == 0:
                         stopped = cause
@@ -623,7 +637,11 @@ class Model:
                 break
         if status == spec.ST_FAULT:
             self.unknown_range(*header.window)
-        cause = unit = step = limb = 0
+        cause = unit = step = limb = detail = 0
+        detail_known = job.check_detail and last is not None and last.detail is not None
+        if detail_known:
+            detail = last.detail
+            mask[4] = mask[5] = FULL
         if last is not None:
             cause = last.cause
             unit = last.unit or 0
@@ -636,9 +654,9 @@ class Model:
             if last.limb is None:
                 mask[3] &= ~0x7F00
         record = desc.cpl_words(header.job_tag, index, qid, status, attempts, cause=cause,
-                                unit=unit, step=step, limb=limb)
+                                unit=unit, step=step, limb=limb, detail=detail)
         if status == spec.ST_FAULT:
-            fmask = [FULL, FULL, FULL, 0, 0]
+            fmask = [FULL, FULL, FULL, FULL, FULL] if detail_known else [FULL, FULL, FULL, 0, 0]
             if last.unit is None:
                 fmask[0] &= ~0x000F_0000
             if last.step is None:
@@ -646,7 +664,7 @@ class Model:
             if last.limb is None:
                 fmask[0] &= ~0x7F00_0000
             self.push_fault(desc.fault_words(qid, True, cause, unit, step, limb, index, attempts,
-                                             header.job_tag), fmask)
+                                             header.job_tag, detail), fmask)
         return record, mask
 
     # hazards -----------------------------------------------------------------

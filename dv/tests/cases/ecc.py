@@ -110,6 +110,13 @@ def then_clear(program, counter):
 
 
 def build(variant, seed):
+    if variant.startswith("detail_"):
+        # a case above whose fault records compare every field
+        case = build(variant[len("detail_"):], seed)
+        case.name = "ecc:%s" % variant
+        case.check_detail = True
+        return case
+
     case = Case("ecc:%s" % variant, seed)
     for index, q in enumerate(ntt_primes(12, 8)):
         case.modulus(index, q)

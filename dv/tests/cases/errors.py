@@ -33,6 +33,16 @@ def checksum_flip(case, src, limb, word_index):
 
 
 def build(variant, seed):
+    if variant.startswith("detail_"):
+        # a case above whose records also compare DETAIL
+        case = build(variant[len("detail_"):], seed)
+        case.name = "errors:%s" % variant
+        case.check_detail = True
+        for queue in case.queues.values():
+            for job in queue.jobs:
+                job.check_detail = True
+        return case
+
     case = Case("errors:%s" % variant, seed)
     for index, q in enumerate(ntt_primes(12, 3)):
         case.modulus(index, q)
