@@ -137,13 +137,19 @@ The global registers and their fields are listed below.
      - regs:irq_fault, every FAULT case (final read)
    * - IRQ_STATUS.QSTOP
      - Global registers
-     - errors:desc_decerr_stop, errors:cpl_write_stop
+     - regs:irq_qstop, errors:desc_decerr_stop, errors:cpl_write_stop
    * - IRQ_STATUS W1C, only bits written as one
      - Global registers
      - regs:clear_bits
    * - IRQ_ENABLE, RW, 0, same bits as IRQ_STATUS
      - Global registers
      - regs:access, apb:registers
+   * - irq_o high while an enabled IRQ_STATUS bit is set, low when masked
+     - Interrupt
+     - queues:multi (CPL), regs:irq_fault (FAULT), regs:irq_qstop (QSTOP), every case with interrupts (low at the end)
+   * - irq_o follows its cause by one cycle
+     - Interrupt
+     - none (the testbench allows a few cycles)
    * - QUEUE_FAILED, W1C, set by a retirement other than OK
      - Global registers
      - regs:clear_bits, queues:dependency_chain

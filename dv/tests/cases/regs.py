@@ -218,19 +218,23 @@ def reserved_program(script, case, out):
     emit.standard_program(script, case, out)
 
 
-def irq_program(script, case, out):
-    """Only FAULT is enabled while the jobs run, so the host's wait for the
-    interrupt ends only through the fault record. FAULT left set but masked
-    then keeps irq_o low."""
-    emit.setup(script, case)
-    script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_FAULT)
-    emit.doorbells(script, case)
-    script.add("cpl")
-    script.rd(spec.REG_IRQ_STATUS, spec.IRQ_FAULT, 0x3FFFF)
-    script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_QSTOP | 0xFFFF)
-    script.add("irq_low")
-    script.wr(spec.REG_IRQ_ENABLE, 0xFFFF)
-    emit.finish(script, case, out)
+def irq_program(enabled, masked):
+    """Only the `enabled` cause is enabled while the jobs run, so the host's
+    wait for the interrupt ends only through it. The causes left set but
+    masked then keep irq_o low."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.wr(spec.REG_IRQ_ENABLE, enabled)
+        emit.doorbells(script, case)
+        script.add("cpl")
+        script.rd(spec.REG_IRQ_STATUS, out.irq_status & 0x30000, 0x3FFFF)
+        script.wr(spec.REG_IRQ_ENABLE, masked | 0xFFFF)
+        script.add("irq_low")
+        script.wr(spec.REG_IRQ_ENABLE, 0xFFFF)
+        emit.finish(script, case, out)
+
+    return program
 
 
 # -----------------------------------------------------------------------------
@@ -292,7 +296,16 @@ def build(variant, seed):
         ntt_job(queue, src, case.out_limbs(12, [0]))
         case.read_error(src.limb_addr(0) + 2 * spec.BURST_BYTES, spec.RESP_SLVERR, 1)
         ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
-        case.program = irq_program
+        case.program = irq_program(spec.IRQ_FAULT, spec.IRQ_QSTOP)
+
+    elif variant == "irq_qstop":
+        # queue 0 stops on a bad descriptor checksum while queue 5 runs a job
+        case.irq = True
+        stopped = case.queue(0, dr_size_log=1, cr_size_log=1)
+        ntt_job(stopped, case.limbs(12, [0]), case.out_limbs(12, [0])).bad_checksum = True
+        queue = case.queue(5, dr_size_log=1, cr_size_log=1)
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        case.program = irq_program(spec.IRQ_QSTOP, 0)
 
     else:
         raise ValueError("unknown variant %s" % variant)
