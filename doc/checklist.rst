@@ -179,7 +179,7 @@ The global registers and their fields are listed below.
      - every FAULT case (faults popped by count)
    * - FAULT_COUNT[31:16] dropped records, saturating, cleared by reset only
      - Global registers
-     - test-integrity (fault queue overflow); every case reads zero
+     - regs:fault_overflow, test-integrity (fault queue overflow)
    * - FAULT_POP, WO: removes the head, harmless when empty
      - Global registers
      - regs:access, every FAULT case
@@ -493,3 +493,121 @@ admission, retirement and abort are listed below.
    * - Scratchpad arbitration and the longest transfer wait
      - Scratchpad clients, Ordering
      - test-spad, perf:ntt_load_store
+
+Runs
+====
+
+The cases below were added for items that had no check. Each was run on the
+top-level testbench with its seed from the top-level case list, and
+``make test-regs`` and ``make model-selftest`` were run beside them. The
+complete top-level suite and the unit testbenches were not run for this
+page.
+
+.. list-table:: Added cases
+   :header-rows: 1
+   :widths: 35 8 47 10
+
+   * - Case
+     - Seed
+     - Item
+     - Result
+   * - regs:reserved_bits
+     - 614
+     - bits outside the fields read zero
+     - pass
+   * - regs:wdog_default
+     - 615
+     - WDOG_DEFAULT used for a zero budget
+     - pass
+   * - regs:irq_fault
+     - 616
+     - irq_o on FAULT, masked causes keep it low
+     - pass
+   * - regs:irq_qstop
+     - 617
+     - irq_o on QSTOP
+     - pass
+   * - regs:fault_overflow
+     - 618
+     - FAULT_COUNT dropped records
+     - pass
+   * - queues:disabled
+     - 209
+     - ENABLE gates fetches, refused ring writes while a job is held, STATUS job counts
+     - pass
+   * - queues:failed_clear_early
+     - 210
+     - QUEUE_FAILED sampled when the predecessors have retired
+     - pass
+   * - errors:attempts_saturate
+     - 443
+     - ATTEMPTS saturates at 15
+     - pass
+   * - errors:check_order_range
+     - 444
+     - LOAD_RANGE before TRAILER and LOAD_CHECKSUM
+     - pass
+   * - errors:check_order_trailer
+     - 445
+     - TRAILER before LOAD_CHECKSUM
+     - pass
+   * - errors:desc_read_and_checksum
+     - 446
+     - read error and checksum mismatch count as DESC_READ
+     - pass
+   * - errors:detail_slverr_last_persist
+     - 447
+     - DETAIL of READ_SLVERR
+     - pass
+   * - errors:detail_extent
+     - 448
+     - DETAIL of LOAD_EXTENT
+     - pass
+   * - errors:detail_range
+     - 449
+     - DETAIL of LOAD_RANGE
+     - pass
+   * - errors:detail_flip_persist
+     - 450
+     - DETAIL of LOAD_CHECKSUM
+     - pass
+   * - errors:detail_trailer
+     - 451
+     - DETAIL of TRAILER (modulus index)
+     - pass
+   * - errors:detail_check_order_trailer
+     - 452
+     - DETAIL of TRAILER (log N)
+     - pass
+   * - errors:detail_desc_decerr_stop
+     - 453
+     - DETAIL of a DESC_READ queue error
+     - pass
+   * - errors:detail_desc_checksum_stop
+     - 454
+     - DETAIL of a DESC_CHECKSUM queue error
+     - pass
+   * - errors:detail_bresp_decerr_persist
+     - 455
+     - DETAIL of WRITE_DECERR
+     - pass
+   * - errors:detail_window
+     - 456
+     - DETAIL of WINDOW
+     - pass
+   * - errors:detail_bresp_slverr
+     - 457
+     - DETAIL of an OK job after a retry
+     - pass
+   * - ecc:corr_clear
+     - 808
+     - ECC_CORR cleared by a write of zero
+     - pass
+   * - ecc:uncorr_clear
+     - 809
+     - ECC_UNCORR cleared by a write
+     - pass
+   * - ecc:detail_scrub_double
+     - 810
+     - every field of a SCRUB_DED record
+     - pass

@@ -289,6 +289,8 @@ class Case:
         self.idle_wait = 4000
         # records without a job compare every field that the specification fixes
         self.check_detail = False
+        # software pops no fault record until every completion is in
+        self.faults_unread = False
         self.next_addr = self.MEM_START
         self.notes = []
 

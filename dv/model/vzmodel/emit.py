@@ -128,7 +128,7 @@ def finish(script, case, out):
         script.rd(spec.REG_ECC_UNCORR, out.ecc_uncorr)
     else:
         script.add("rdge", spec.REG_ECC_UNCORR, out.ecc_uncorr, spec.WORD_MASK)
-    script.rd(spec.REG_FAULT_COUNT, 0, 0xFFFF003F)
+    script.rd(spec.REG_FAULT_COUNT, out.faults_dropped << 16, 0xFFFF003F)
     if any_stopped:
         script.rd(spec.REG_STATUS, spec.STATUS_CLEAR_DONE, spec.STATUS_CLEAR_DONE)
     else:

@@ -63,6 +63,8 @@ class Outcome:
         self.irq_status = 0
         self.retired = {}
         self.stopped = {}
+        # records dropped because the record queue was full
+        self.faults_dropped = 0
 
 
 # -----------------------------------------------------------------------------
@@ -530,8 +532,21 @@ class Model:
             self.out.unknown_beats.add(beat)
 
     def push_fault(self, words, mask):
-        self.out.faults.append((words, mask))
         self.out.irq_status |= spec.IRQ_FAULT
+        if not self.case.faults_unread:
+            self.out.faults.append((words, mask))
+            return
+
+        # Software reads no record before the case ends, so the queue keeps the
+        # first records pushed. Jobs of one queue may fault in any order, so
+        # the kept records leave their ring index and tag open.
+        if len(self.out.faults) == spec.FAULT_QUEUE_SIZE:
+            self.out.faults_dropped += 1
+            return
+        mask = list(mask)
+        mask[1] &= ~0xFFFF
+        mask[2] = 0
+        self.out.faults.append((words, mask))
 
     # queue processing --------------------------------------------------------
 

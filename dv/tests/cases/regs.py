@@ -237,6 +237,17 @@ def irq_program(enabled, masked):
     return program
 
 
+def overflow_program(script, case, out):
+    """Every job has retired before the first record is read, so the queue
+    holds 32 records and counts the others as dropped."""
+    emit.setup(script, case)
+    emit.doorbells(script, case)
+    script.add("cpl")
+    script.add("idle", 500)
+    script.rd(spec.REG_FAULT_COUNT, spec.FAULT_QUEUE_SIZE | out.faults_dropped << 16)
+    emit.finish(script, case, out)
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -306,6 +317,18 @@ def build(variant, seed):
         queue = case.queue(5, dr_size_log=1, cr_size_log=1)
         ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
         case.program = irq_program(spec.IRQ_QSTOP, 0)
+
+    elif variant == "fault_overflow":
+        # 34 jobs that fault on their first LOAD burst, RETRY_LIMIT 0
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        case.faults_unread = True
+        queue = case.queue(2, dr_size_log=6, cr_size_log=6)
+        src = case.limbs(12, [0])
+        for _ in range(spec.FAULT_QUEUE_SIZE + 2):
+            job = queue.job(log_n=12, region_slots=1, window=(0, 0))
+            job.load(src, slot=0, extent=(src.addr + spec.BURST_BYTES, src.kib - 1))
+        case.program = overflow_program
 
     else:
         raise ValueError("unknown variant %s" % variant)
