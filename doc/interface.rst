@@ -253,9 +253,9 @@ The global registers are listed below.
      - writes the word at SEED_ADDR, then SEED_ADDR increments
 
 The counters saturate at 2^32-1. A counter and its clear in the same cycle
-give zero. Software must not write SEED_DATA while SEED_ADDR is at or above
-15,360 (past modulus 59). Where hardware sets a W1C bit in the cycle that software clears
-it, the set wins.
+give zero. Where hardware sets a W1C bit in the cycle that software clears
+it, the set wins. Software must not write SEED_DATA while SEED_ADDR is at or
+above 15,360 (past modulus 59).
 
 Queue registers
 ---------------
@@ -725,8 +725,8 @@ the extent, EXTENT_BASE <= A and A + L <= EXTENT_BASE + 1024*EXTENT_LEN
 (cause LOAD_EXTENT), a STORE burst
 inside the job's write window (cause WINDOW), and the region words of every
 granule inside the job's region of REGION_SLOTS*N words (cause REGION). A
-failing check is an uncorrected error of the job (section `Detected errors`_) and the
-burst is not issued. An address at or past 2^48 fails the window or extent
+failing check is an uncorrected error of the job (section `Detected
+errors`_) and the burst is not issued. An address at or past 2^48 fails the window or extent
 check. With GRANULE 0 the region check covers the whole limb when its first
 burst is issued.
 
@@ -850,8 +850,8 @@ with status INVALID and that rule number, without being admitted.
 A descriptor checksum mismatch or an error response on its fetch is taken as
 transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
 after which the queue stops (Q_STATUS.STOPPED, stop cause DESC_CHECKSUM or
-DESC_READ, taken from the last fetch), a fault record without a job is pushed with the descriptor ring
-index as DETAIL, and the descriptor is neither admitted nor retired. A fetch
+DESC_READ, taken from the last fetch), a fault record without a job is
+pushed with the descriptor ring index as DETAIL, and the descriptor is neither admitted nor retired. A fetch
 with both a read error and a checksum mismatch counts as DESC_READ. Other
 queues go on. Writing CLEAR_STOP fetches it again with a fresh refetch
 budget, and likewise rewrites a failed completion record.
@@ -1806,8 +1806,8 @@ READ_SLVERR and READ_DECERR, the burst address for LOAD_EXTENT, the region
 word address for REGION, the computed checksum in bits 63:32 and the trailer
 value in bits 31:0 for LOAD_CHECKSUM, the expected log N and modulus index in
 the upper word and word 1 of the trailer in the lower word, both in the
-layout of trailer word 1, for TRAILER, q for LOAD_RANGE
-and the modulus index for MOD_DED. The DETAIL of a store event holds the
+layout of trailer word 1, for TRAILER, q for LOAD_RANGE and the modulus
+index for MOD_DED. The DETAIL of a store event holds the
 burst address for WINDOW, WRITE_SLVERR and WRITE_DECERR. EXOKAY on B or R is
 taken as SLVERR. The DETAIL of an NTT event
 holds the check source in bits 63:56 and the pass and beat in bits 15:0; for
