@@ -31,6 +31,7 @@ module vz_tb_axi_mem
     addr_t             addr;
     int unsigned       len;
     int unsigned       beat;
+    int unsigned       defer;
   } write_t;
 
   typedef struct {
@@ -46,6 +47,8 @@ module vz_tb_axi_mem
     longint unsigned   due;
     addr_t             addr;
     bit                held;
+    bit                deferred;
+    int unsigned       len;
     int                cpl_queue;
     int unsigned       cpl_ring;
     int                hold_cpl;
@@ -150,6 +153,10 @@ module vz_tb_axi_mem
       r_current = -1;
       b_current = -1;
       port_reads[Port] = 0;
+      if (Port == 0) begin
+        defer_data.delete();
+        defer_strb.delete();
+      end
       ar_wait_q = 1'b0;
       aw_wait_q = 1'b0;
       w_wait_q  = 1'b0;
@@ -181,8 +188,13 @@ module vz_tb_axi_mem
             break;
           end
         end
-        reads.push_back('{id: req_i.ar.id, addr: req_i.ar.addr, len: int'(req_i.ar.len),
-                          beat: 0, due: cycle + longint'($urandom_range(rlat_max, rlat_min))});
+        begin
+          automatic int unsigned latency = $urandom_range(rlat_max, rlat_min);
+          automatic int unsigned held = inject_rhold(req_i.ar.addr);
+          if (held > latency) latency = held;
+          reads.push_back('{id: req_i.ar.id, addr: req_i.ar.addr, len: int'(req_i.ar.len),
+                            beat: 0, due: cycle + longint'(latency)});
+        end
         port_reads[Port]++;
         stat_reads++;
         stat_ids[req_i.ar.id] = 1'b1;
@@ -230,7 +242,8 @@ module vz_tb_axi_mem
         stat_writes++;
         if (!aw_count.exists(req_i.aw.addr)) aw_count[req_i.aw.addr] = 0;
         aw_count[req_i.aw.addr]++;
-        writes.push_back('{id: req_i.aw.id, addr: req_i.aw.addr, len: int'(req_i.aw.len), beat: 0});
+        writes.push_back('{id: req_i.aw.id, addr: req_i.aw.addr, len: int'(req_i.aw.len), beat: 0,
+                           defer: inject_bdefer(req_i.aw.addr)});
       end
       if (req_i.w_valid && rsp_q.w_ready) begin
         wbeats.push_back('{data: req_i.w.data, strb: req_i.w.strb, last: req_i.w.last,
@@ -244,7 +257,12 @@ module vz_tb_axi_mem
           fail($sformatf("port %0d WLAST %0d on beat %0d of the burst at %h", Port, beat.last,
                          writes[0].beat, writes[0].addr));
         end
-        mem_write(addr, beat.data, beat.strb);
+        if (writes[0].defer != 0) begin
+          defer_data[addr[AxiAddrW-1:6]] = beat.data;
+          defer_strb[addr[AxiAddrW-1:6]] = beat.strb;
+        end else begin
+          mem_write(addr, beat.data, beat.strb);
+        end
         check_write_beat(addr, beat.data, beat.strb);
         watch_write(addr, beat.strb, beat.shown);
         writes[0].beat++;
@@ -260,6 +278,7 @@ module vz_tb_axi_mem
             check_cpl_write(queue, addr, beat.data, resp);
             if (!cpl_written.exists(key)) cpl_written[key] = cycle;
           end
+          if (writes[0].defer > hold) hold = writes[0].defer;
           if (hold > wait_cycles) wait_cycles = hold;
           if (hold != 0 || hold_cpl >= 0) begin
             if (!held_b.exists(writes[0].addr)) held_b[writes[0].addr] = 0;
@@ -267,7 +286,7 @@ module vz_tb_axi_mem
           end
           bresps.push_back('{id: writes[0].id, resp: resp, due: cycle + longint'(wait_cycles),
                              addr: writes[0].addr, held: hold != 0 || hold_cpl >= 0,
-                             cpl_queue: queue, cpl_ring: ring, hold_cpl: hold_cpl});
+                             deferred: writes[0].defer != 0, len: writes[0].len, cpl_queue: queue, cpl_ring: ring, hold_cpl: hold_cpl});
           void'(writes.pop_front());
         end
       end
@@ -276,6 +295,17 @@ module vz_tb_axi_mem
       if (rsp_q.b_valid && req_i.b_ready) begin
         automatic addr_t b_addr = bresps[b_current].addr;
         if (bresps[b_current].held) held_b[b_addr]--;
+        if (bresps[b_current].deferred) begin
+          for (int b = 0; b <= int'(bresps[b_current].len); b++) begin
+            automatic beat_addr_t key = b_addr[AxiAddrW-1:6] + beat_addr_t'(b);
+            if (defer_data.exists(key)) begin
+              mem_write(b_addr + addr_t'(64 * b), defer_data[key], defer_strb[key]);
+              defer_data.delete(key);
+              defer_strb.delete(key);
+            end
+          end
+          $display("[%0d] port %0d: deferred burst at %h written with its B", cycle, Port, b_addr);
+        end
         if (bresps[b_current].cpl_queue >= 0) begin
           automatic int unsigned key = (bresps[b_current].cpl_queue << 16) | bresps[b_current].cpl_ring;
           cpl_pending[bresps[b_current].cpl_queue] = 1'b0;

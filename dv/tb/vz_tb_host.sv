@@ -616,9 +616,16 @@ module vz_tb_host
         injects.push_back('{kind: InjFlip, addr: addr_t'(a), addr_high: '0, word: int'(b), bitpos: int'(c),
                             count: int'(d), resp: AxiRespOkay, fired: 0, cycles: 0, release_at: 0});
       end
-      "bhold", "awhold": begin
+      "bhold", "awhold", "rhold", "bdefer": begin
+        inj_kind_e kind;
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
-        injects.push_back('{kind: word == "bhold" ? InjBHold : InjAwHold, addr: addr_t'(a),
+        case (word)
+          "bhold":  kind = InjBHold;
+          "awhold": kind = InjAwHold;
+          "rhold":  kind = InjRHold;
+          default:  kind = InjBDefer;
+        endcase
+        injects.push_back('{kind: kind, addr: addr_t'(a),
                             addr_high: '0, word: 0, bitpos: 0, count: int'(c), resp: AxiRespOkay, fired: 0,
                             cycles: int'(b), release_at: 0});
       end
@@ -741,6 +748,61 @@ module vz_tb_host
         if (ar_taken.exists(addr_t'(d)) && ar_taken[addr_t'(d)] >= marks[int'(a)]) begin
           $display("[%0d]   descriptor read taken %0d cycles after the doorbell", cycle,
                    ar_taken[addr_t'(d)] - marks[int'(a)]);
+        end
+      end
+      "span_max": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!spans.exists(int'(a))) begin
+          fail($sformatf("span %0d was never measured", a));
+        end else if (spans[int'(a)] > b) begin
+          fail($sformatf("span %0d took %0d cycles, bound %0d", a, spans[int'(a)], b));
+        end else begin
+          $display("[%0d] span %0d: %0d cycles within the bound of %0d", cycle, a, spans[int'(a)], b);
+        end
+      end
+      "cpl_first": begin
+        int unsigned first;
+        int unsigned second;
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        first  = (int'(a) << 16) | int'(b);
+        second = (int'(c) << 16) | int'(d);
+        while (!cpl_written.exists(first) && !cpl_written.exists(second)) @(cb);
+        if (!cpl_written.exists(first)) begin
+          fail($sformatf("queue %0d ring index %0d completed before queue %0d ring index %0d", c, d,
+                         a, b));
+        end else if (cpl_written.exists(second) && cpl_written[second] <= cpl_written[first]) begin
+          fail($sformatf("queue %0d ring index %0d completed no later than queue %0d ring index %0d",
+                         c, d, a, b));
+        end else begin
+          $display("[%0d] queue %0d ring index %0d completed ahead of queue %0d ring index %0d", cycle,
+                   a, b, c, d);
+        end
+      end
+      "aw_absent": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (aw_seen.exists(addr_t'(a))) begin
+          fail($sformatf("AW at %h already presented in cycle %0d", a, aw_seen[addr_t'(a)]));
+        end else begin
+          $display("[%0d] no AW at %h presented yet", cycle, a);
+        end
+      end
+      "aw_times": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        if (!aw_count.exists(addr_t'(a)) || aw_count[addr_t'(a)] != int'(b)) begin
+          fail($sformatf("burst at %h written %0d times, expected %0d", a,
+                         aw_count.exists(addr_t'(a)) ? aw_count[addr_t'(a)] : 0, b));
+        end else begin
+          $display("[%0d] burst at %h written %0d times", cycle, a, b);
+        end
+      end
+      "r_held": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (!ar_taken.exists(addr_t'(a))) begin
+          fail($sformatf("no AR at %h taken, so its data was never held", a));
+        end else if (r_seen.exists(addr_t'(a))) begin
+          fail($sformatf("R data at %h already taken in cycle %0d", a, r_seen[addr_t'(a)]));
+        end else begin
+          $display("[%0d] R data at %h still held", cycle, a);
         end
       end
       "rate": begin

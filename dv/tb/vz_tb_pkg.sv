@@ -34,7 +34,9 @@ package vz_tb_pkg;
     InjBHold,
     InjAwHold,
     InjReadyHold,
-    InjBHoldCpl
+    InjBHoldCpl,
+    InjRHold,
+    InjBDefer
   } inj_kind_e;
 
   // addr_high is zero for one address, else the end of a range of beats
@@ -189,6 +191,10 @@ package vz_tb_pkg;
   int unsigned     held_b[addr_t];
   bit              irq_mode = 1'b0;
 
+  // W beats of deferred bursts, written into memory with their B
+  beat_t               defer_data[beat_addr_t];
+  logic [AxiStrbW-1:0] defer_strb[beat_addr_t];
+
   // events the script can wait for or time
   longint unsigned marks[int unsigned];
   longint unsigned spans[int unsigned];
@@ -337,6 +343,29 @@ package vz_tb_pkg;
   function automatic int unsigned inject_bhold(addr_t addr);
     foreach (injects[i]) begin
       if (injects[i].kind == InjBHold && injects[i].addr == addr && inject_fires(i)) begin
+        return injects[i].cycles;
+      end
+    end
+    return 0;
+  endfunction
+
+  // R data of the read burst at addr due no earlier than this after its AR
+  function automatic int unsigned inject_rhold(addr_t addr);
+    foreach (injects[i]) begin
+      if (injects[i].kind == InjRHold && injects[i].addr == addr && inject_fires(i)) begin
+        $display("[%0d] R data of the burst at %h held for %0d cycles", cycle, addr,
+                 injects[i].cycles);
+        return injects[i].cycles;
+      end
+    end
+    return 0;
+  endfunction
+
+  // B of the write burst at addr held this long, its data written into
+  // memory only when the B is taken, as late as AXI lets a write land
+  function automatic int unsigned inject_bdefer(addr_t addr);
+    foreach (injects[i]) begin
+      if (injects[i].kind == InjBDefer && injects[i].addr == addr && inject_fires(i)) begin
         return injects[i].cycles;
       end
     end

@@ -247,7 +247,10 @@ class TimingHold:
 
 class Hold:
     """Timing only: hold the B of the write burst at addr for `cycles`
-    (kind bhold), or AWREADY low for `cycles` once the AW at addr shows (awhold)."""
+    (kind bhold), AWREADY low for `cycles` once the AW at addr shows (awhold),
+    the R data of the read burst at addr for `cycles` after its AR (rhold), or
+    the B of the write burst at addr for `cycles` with its data written into
+    memory only when that B is taken (bdefer)."""
 
     def __init__(self, kind, addr, cycles, count=1):
         self.kind, self.addr, self.cycles, self.count = kind, addr, cycles, count
@@ -374,6 +377,12 @@ class Case:
 
     def hold_aw(self, addr, cycles):
         self.injections.append(Hold("awhold", addr, cycles, 1))
+
+    def hold_r(self, addr, cycles, count=1):
+        self.injections.append(Hold("rhold", addr, cycles, count))
+
+    def defer_b(self, addr, cycles, count=1):
+        self.injections.append(Hold("bdefer", addr, cycles, count))
 
     # final image of the rings ---------------------------------------------
 
