@@ -65,21 +65,25 @@ def transform_cycles(limbs):
     return limbs * (N // 2) * LOG_N // BUTTERFLIES
 
 
-def transfer_bound(limbs):
+def transfer_bound(limbs, other_steps=1):
     """Completion time of a LOAD and STORE job of limbs limbs.
 
     Each stage is taken in series: the descriptor fetch, the LOAD with its
     read latency, the STORE with the B of its last burst and the completion
     record with its B. Beats move on four ports, each free (100 - STALL_PERCENT)
     percent of cycles, and beside the NTT both transfer clients move 64 words
-    per cycle, which is the rate of the four ports. The sum is doubled for
-    validation, admission, dispatch and retirement, which the specification
-    does not time."""
-    beats = limbs * (N + TRAILER_WORDS) // spec.BEAT_WORDS
+    per cycle, which is the rate of the four ports. Ready STORE steps are
+    served in rotation one limb at a time, so each STORE limb of the job may
+    first wait for one limb of each of other_steps other ready steps. The sum
+    is doubled for validation, admission, dispatch and retirement, which the
+    specification does not time."""
+    limb_beats = (N + TRAILER_WORDS) // spec.BEAT_WORDS
+    beats = limbs * limb_beats
     rate = PORTS * (100 - STALL_PERCENT) / 100
     fetch = READ_LATENCY + spec.BURST_BYTES // spec.BEAT_BYTES * 100 // (100 - STALL_PERCENT)
     load = READ_LATENCY + beats / rate
-    store = beats / rate + WRITE_LATENCY
+    rotation = limbs * other_steps * limb_beats / rate
+    store = rotation + beats / rate + WRITE_LATENCY
     record = 1 + WRITE_LATENCY
     return int(2 * (fetch + load + store + record))
 
