@@ -102,6 +102,23 @@ def doorbells(script, case):
             script.wr(spec.queue_reg(queue.qid, spec.Q_DR_TAIL), tail)
 
 
+def after_reset(script, case, status_mask):
+    """First access inside the internal reset, then the reset values of the
+    queue registers, the modulus VALID bits and STATUS under status_mask."""
+    script.add("wr_first", spec.REG_RETRY_LIMIT, 3)
+    script.rd(spec.REG_RETRY_LIMIT, 3, 0xF)
+    script.rd(spec.REG_ID, spec.ID_VALUE)
+    for queue in case.queues.values():
+        script.rd(spec.queue_reg(queue.qid, spec.Q_CTRL), 0, 0x3)
+        script.rd(spec.queue_reg(queue.qid, spec.Q_DR_TAIL), 0, 0xFFFF)
+        script.rd(spec.queue_reg(queue.qid, spec.Q_DR_HEAD), 0, 0xFFFF)
+        script.rd(spec.queue_reg(queue.qid, spec.Q_CR_TAIL), 0, 0xFFFF)
+    for mod in case.moduli.values():
+        script.rd(spec.mod_reg(mod.index, spec.MOD_CFG), 0, spec.MOD_CFG_VALID)
+    script.rd(spec.REG_STATUS, 0, status_mask)
+    script.wr(spec.REG_RETRY_LIMIT, case.retry_limit)
+
+
 def finish(script, case, out):
     script.add("cpl")
     script.add("idle", 200)

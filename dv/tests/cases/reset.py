@@ -25,18 +25,7 @@ def reset_program(script, case, out):
     emit.setup(script, case)
     emit.doorbells(script, case)
     script.add("reset_reads", 6, 5)
-    script.add("wr_first", spec.REG_RETRY_LIMIT, 3)
-    script.rd(spec.REG_RETRY_LIMIT, 3, 0xF)
-    script.rd(spec.REG_ID, spec.ID_VALUE)
-    for queue in case.queues.values():
-        script.rd(spec.queue_reg(queue.qid, spec.Q_CTRL), 0, 0x3)
-        script.rd(spec.queue_reg(queue.qid, spec.Q_DR_TAIL), 0, 0xFFFF)
-        script.rd(spec.queue_reg(queue.qid, spec.Q_DR_HEAD), 0, 0xFFFF)
-        script.rd(spec.queue_reg(queue.qid, spec.Q_CR_TAIL), 0, 0xFFFF)
-    for mod in case.moduli.values():
-        script.rd(spec.mod_reg(mod.index, spec.MOD_CFG), 0, spec.MOD_CFG_VALID)
-    script.rd(spec.REG_STATUS, 0, 0x3F00)
-    script.wr(spec.REG_RETRY_LIMIT, case.retry_limit)
+    emit.after_reset(script, case, 0x3F00)
 
     # second pass runs every job to the end
     emit.setup(script, case)

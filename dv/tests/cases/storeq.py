@@ -192,16 +192,8 @@ def reset_program(first_queues, held):
         for addr in held:
             script.add("bheld", addr)
         script.add("reset", 5)
-        script.add("wr_first", spec.REG_RETRY_LIMIT, 3)
-        script.rd(spec.REG_RETRY_LIMIT, 3, 0xF)
-        script.rd(spec.REG_ID, spec.ID_VALUE)
-        for queue in case.queues.values():
-            script.rd(spec.queue_reg(queue.qid, spec.Q_CTRL), 0, 0x3)
-            script.rd(spec.queue_reg(queue.qid, spec.Q_DR_TAIL), 0, 0xFFFF)
-            script.rd(spec.queue_reg(queue.qid, spec.Q_DR_HEAD), 0, 0xFFFF)
-            script.rd(spec.queue_reg(queue.qid, spec.Q_CR_TAIL), 0, 0xFFFF)
-        script.rd(spec.REG_STATUS, 0, 0x3F3F00)
-        script.wr(spec.REG_RETRY_LIMIT, case.retry_limit)
+        # QUARANTINED reads zero too, as reset empties the job table
+        emit.after_reset(script, case, 0x3F3F00)
 
         emit.setup(script, case)
         emit.doorbells(script, case)
