@@ -190,7 +190,7 @@ module vz_tb_axi_mem
         end
         begin
           automatic int unsigned latency = $urandom_range(rlat_max, rlat_min);
-          automatic int unsigned held = inject_rhold(req_i.ar.addr);
+          automatic int unsigned held = inject_cycles(InjRHold, req_i.ar.addr);
           if (held > latency) latency = held;
           reads.push_back('{id: req_i.ar.id, addr: req_i.ar.addr, len: int'(req_i.ar.len),
                             beat: 0, due: cycle + longint'(latency)});
@@ -243,7 +243,7 @@ module vz_tb_axi_mem
         if (!aw_count.exists(req_i.aw.addr)) aw_count[req_i.aw.addr] = 0;
         aw_count[req_i.aw.addr]++;
         writes.push_back('{id: req_i.aw.id, addr: req_i.aw.addr, len: int'(req_i.aw.len), beat: 0,
-                           defer: inject_bdefer(req_i.aw.addr)});
+                           defer: inject_cycles(InjBDefer, req_i.aw.addr)});
       end
       if (req_i.w_valid && rsp_q.w_ready) begin
         wbeats.push_back('{data: req_i.w.data, strb: req_i.w.strb, last: req_i.w.last,
@@ -268,7 +268,7 @@ module vz_tb_axi_mem
         writes[0].beat++;
         if (last) begin
           automatic logic [1:0]  resp = inject_write(writes[0].addr);
-          automatic int unsigned hold = inject_bhold(writes[0].addr);
+          automatic int unsigned hold = inject_cycles(InjBHold, writes[0].addr);
           automatic int          hold_cpl = inject_bhold_cpl(writes[0].addr);
           automatic int unsigned wait_cycles = $urandom_range(blat_max, blat_min);
           automatic int          queue = writes[0].len == 0 ? cpl_queue_of(addr) : -1;

@@ -339,33 +339,15 @@ package vz_tb_pkg;
     return resp;
   endfunction
 
-  // extra B latency of the write burst that starts at addr
-  function automatic int unsigned inject_bhold(addr_t addr);
+  // cycles of the first firing hold of this kind on the burst at addr, for
+  // the B latency (bhold and bdefer) or the R latency (rhold)
+  function automatic int unsigned inject_cycles(inj_kind_e kind, addr_t addr);
     foreach (injects[i]) begin
-      if (injects[i].kind == InjBHold && injects[i].addr == addr && inject_fires(i)) begin
-        return injects[i].cycles;
-      end
-    end
-    return 0;
-  endfunction
-
-  // R data of the read burst at addr due no earlier than this after its AR
-  function automatic int unsigned inject_rhold(addr_t addr);
-    foreach (injects[i]) begin
-      if (injects[i].kind == InjRHold && injects[i].addr == addr && inject_fires(i)) begin
-        $display("[%0d] R data of the burst at %h held for %0d cycles", cycle, addr,
-                 injects[i].cycles);
-        return injects[i].cycles;
-      end
-    end
-    return 0;
-  endfunction
-
-  // B of the write burst at addr held this long, its data written into
-  // memory only when the B is taken, as late as AXI lets a write land
-  function automatic int unsigned inject_bdefer(addr_t addr);
-    foreach (injects[i]) begin
-      if (injects[i].kind == InjBDefer && injects[i].addr == addr && inject_fires(i)) begin
+      if (injects[i].kind == kind && injects[i].addr == addr && inject_fires(i)) begin
+        if (kind == InjRHold) begin
+          $display("[%0d] R data of the burst at %h held for %0d cycles", cycle, addr,
+                   injects[i].cycles);
+        end
         return injects[i].cycles;
       end
     end
