@@ -34,7 +34,9 @@ package vz_tb_pkg;
     InjBHold,
     InjAwHold,
     InjReadyHold,
-    InjBHoldCpl
+    InjBHoldCpl,
+    InjRHold,
+    InjBDefer
   } inj_kind_e;
 
   // addr_high is zero for one address, else the end of a range of beats
@@ -189,6 +191,10 @@ package vz_tb_pkg;
   int unsigned     held_b[addr_t];
   bit              irq_mode = 1'b0;
 
+  // W beats of deferred bursts, written into memory with their B
+  beat_t               defer_data[beat_addr_t];
+  logic [AxiStrbW-1:0] defer_strb[beat_addr_t];
+
   // events the script can wait for or time
   longint unsigned marks[int unsigned];
   longint unsigned spans[int unsigned];
@@ -333,10 +339,15 @@ package vz_tb_pkg;
     return resp;
   endfunction
 
-  // extra B latency of the write burst that starts at addr
-  function automatic int unsigned inject_bhold(addr_t addr);
+  // cycles of the first firing hold of this kind on the burst at addr, for
+  // the B latency (bhold and bdefer) or the R latency (rhold)
+  function automatic int unsigned inject_cycles(inj_kind_e kind, addr_t addr);
     foreach (injects[i]) begin
-      if (injects[i].kind == InjBHold && injects[i].addr == addr && inject_fires(i)) begin
+      if (injects[i].kind == kind && injects[i].addr == addr && inject_fires(i)) begin
+        if (kind == InjRHold) begin
+          $display("[%0d] R data of the burst at %h held for %0d cycles", cycle, addr,
+                   injects[i].cycles);
+        end
         return injects[i].cycles;
       end
     end
