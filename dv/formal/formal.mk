@@ -14,6 +14,7 @@ FORMAL_PROOFS := fifo:depth1 fifo:depth2 fifo:depth3 fifo:cover \
                  agu:index8 agu:index32 agu:cover \
                  store_limbs:busy store_limbs:cover \
                  store_port:fence store_port:track store_port:cover \
+                 store_fence:fence store_fence:steps store_fence:cover \
                  integrity:outcome integrity:strict integrity:cover
 
 # simulation runs of the same harnesses with their concurrent SVA, as

@@ -7,6 +7,10 @@
 # Every x the front end makes, such as an out-of-range read, becomes a free
 # value in each cycle, on both sides, so a proof holds whatever a simulator
 # or a synthesis tool returns for such a read.
+# Every partition is proved with PDR through SymbiYosys, which is unbounded,
+# and the row's control gate in controls.tsv fails the same proof. The bits
+# of each net share one partition, which keeps the count of SymbiYosys runs
+# within the time limit.
 
 [gold]
 read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/common/vz_secded_enc.sv --top vz_secded_enc
@@ -18,6 +22,9 @@ read_slang --ignore-assertions -Wno-error=index-oob rtl/pkg/vz_pkg.sv build/eqy/
 setundef -anyseq
 prep -top vz_secded_enc
 
-[strategy sat]
-use sat
-depth 5
+[collect *]
+join *
+
+[strategy pdr]
+use sby
+engine abc pdr

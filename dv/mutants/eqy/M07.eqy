@@ -8,6 +8,10 @@
 # Every x the front end makes, such as an out-of-range read, becomes a free
 # value in each cycle, on both sides, so a proof holds whatever a simulator
 # or a synthesis tool returns for such a read.
+# Every partition is proved with PDR through SymbiYosys, which is unbounded,
+# and the row's control gate in controls.tsv fails the same proof. The bits
+# of each net share one partition, which keeps the count of SymbiYosys runs
+# within the time limit.
 
 [gold]
 read_slang --ignore-assertions -G NumClients=2 rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv --top vz_spad_arb
@@ -59,6 +63,9 @@ EOT
 setundef -anyseq
 prep -top m07_top
 
-[strategy sat]
-use sat
-depth 5
+[collect *]
+join *
+
+[strategy pdr]
+use sby
+engine abc pdr

@@ -6,8 +6,9 @@
 # reads it only in ConstRun, so the flag's reset value never reaches a port.
 # The pass flag and the block state are left unmatched, so the three
 # partitions that read the state (drop_o, idle_o and the active term) hold
-# both copies of each as internal state. Those three are proved with PDR,
-# which is unbounded, and every other partition with sat. The gold flops start
+# both copies of each as internal state. Every partition is proved with PDR
+# through SymbiYosys, which is unbounded, and the row's control gate in
+# controls.tsv fails the same proof. The gold flops start
 # unknown, and an unknown gold value constrains nothing, so the proof covers
 # every trace from the first reset on, and the reset input stays free after
 # it. The gate is build/eqy/M40/gate.sv, made by eqy.mk from the table row.
@@ -33,16 +34,6 @@ gate-nomatch state_q
 [collect *]
 join *
 
-[strategy sat]
-noapply vz_load_const.drop_o
-noapply vz_load_const.idle_o
-noapply vz_load_const.active
-use sat
-depth 5
-
 [strategy pdr]
-apply vz_load_const.drop_o
-apply vz_load_const.idle_o
-apply vz_load_const.active
 use sby
 engine abc pdr

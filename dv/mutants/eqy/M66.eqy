@@ -12,6 +12,8 @@
 # makes, such as an out-of-range read, becomes a free value in each cycle, on
 # both sides. The gate is build/eqy/M66/gate.sv, made by eqy.mk from the
 # table row.
+# Every partition is proved with PDR through SymbiYosys, which is unbounded,
+# and the row's control gate in controls.tsv fails the same proof.
 
 [gold]
 read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/store/vz_store_pkg.sv rtl/store/vz_store_rdsched.sv dv/mutants/eqy/vz_store_rdsched_groups.sv --top vz_store_rdsched_groups
@@ -28,6 +30,6 @@ opt_clean -purge
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
+[strategy pdr]
+use sby
+engine abc pdr
