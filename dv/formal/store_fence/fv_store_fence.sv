@@ -541,6 +541,18 @@ module fv_store_fence
   f_rec_serving: assert property (@(posedge clk_i)
     !rst_ni || (u_steps.serving_q[rec_sel_i] == r_in_service));
   f_serve_one: assert property (@(posedge clk_i) !rst_ni || !srv_valid || !act_q);
+
+  // address generation's own record, stated for induction
+  f_act_rec: assert property (@(posedge clk_i)
+    !rst_ni || !act_q || (act_rec_q != rec_sel_i) || r_serving_q);
+  f_wb_rec: assert property (@(posedge clk_i)
+    !rst_ni || !wb.valid || (wb.idx != rec_sel_i) || r_serving_q);
+  f_serving_live: assert property (@(posedge clk_i) !rst_ni || !r_serving_q || r_live_q);
+  f_serve_wb: assert property (@(posedge clk_i) !rst_ni || !srv_valid || !wb.valid);
+  f_wb_idle: assert property (@(posedge clk_i) !rst_ni || !wb.valid || !act_q);
+  f_serving_act: assert property (@(posedge clk_i)
+    !rst_ni || !r_serving_q || (act_q && (act_rec_q == rec_sel_i)) ||
+    (wb.valid && (wb.idx == rec_sel_i)));
 `endif
 
 `ifdef FV_COVER

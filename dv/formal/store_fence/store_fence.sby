@@ -11,12 +11,13 @@ cover
 fence: mode prove
 fence: depth 2
 steps: mode prove
+steps: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
 fence: smtbmc bitwuzla
-steps: abc pdr
+steps: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
