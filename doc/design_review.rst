@@ -310,7 +310,9 @@ part in the change worked cases through it.
        aborted attempt's writes are acknowledged.
      - ``make test-store`` (retry fence with B responses held back and
        memory written on B, both retry steps writing the same limbs, another
-       job completing during the fence)
+       job completing during the fence), and ``make formal`` (proof E1 of
+       the store steps, issue stage and limb tracking in Formal
+       Verification, section Properties and results)
    * - DR-21
      - low
      - Four STOREs waiting limb by limb on their producers held every store

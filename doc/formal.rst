@@ -63,36 +63,55 @@ The units proved and the sizes used are listed below.
      - Full size (32 limb entries, 4 ports), one tracked limb entry.
    * - ``vz_store_port``
      - Full size (64 trackers, 16-beat bursts), one tracked job.
+   * - ``vz_store_steps``, ``vz_store_issue`` and ``vz_store_limbs``
+     - Full size (16 step records, 32 limb entries, 4 ports, 2 checksum
+       accumulators), one tracked limb entry, one tracked step record and
+       one tracked job.
+   * - ``vz_store_steps``, ``vz_store_issue``, ``vz_store_limbs``
+     - Address generation holds a limb from the record hand-over to the end
+       of the limb and writes the record back in the next cycle. Its
+       candidates come only while a limb is in service, a first data burst
+       exactly when no limb is open and a trailer only after the limb's
+       data. The step's job and attempt are held while its limb is open.
+       Completion records are taken once, after their push. Responses of
+       the tracked entry follow its bursts, at most 300 outstanding. Every
+       other input is free, including aborts, write responses of other
+       entries and poisoned beats. The fence task leaves the step records
+       out, so records are handed over at any time and the attempt of every
+       job is free. The step task leaves issue and limb tracking out, so a
+       limb may end in any cycle and any job may be fenced. Both are
+       supersets of the engine's behaviour. The record RAM returns free
+       words, because only the free step fields read them.
    * - ``vz_integrity``
      - Full size (32 entries, 8 error sources), one tracked entry.
 
 Properties and results
 ======================
 
-The table below lists every property with its engine, its depth and the
-result and time measured with ``make formal`` on the development machine. The
-time is that of the proof task, which checks all properties of its row group
-together.
+The table below lists every property with its engine, its depth, its result
+in the last run of ``make formal`` and the task that checks it. Section
+`Runs`_ gives the time of every task.
 
 .. list-table:: Proved properties
    :header-rows: 1
-   :widths: 8 44 14 14 10 10
+   :widths: 8 44 14 10 8 16
 
    * - ID
      - Property
      - Engine
      - Depth
      - Result
-     - Time
+     - Task
    * - F1
-     - FIFO: two tracked elements each leave with their own data in their own
-       slot, so nothing is lost, duplicated or corrupted.
+     - FIFO: two tracked elements each leave with their own data in their
+       own slot, so nothing is lost, duplicated or corrupted.
      - abc pdr
      - unbounded
      - pass
-     - 1 to 2 s per depth
+     - fifo:depth1 to depth3
    * - F2
-     - FIFO: the later tracked element never leaves before the earlier one.
+     - FIFO: the later tracked element never leaves before the earlier
+       one.
      - abc pdr
      - unbounded
      - pass
@@ -105,38 +124,38 @@ together.
      - pass
      - (F1)
    * - F4
-     - FIFO: ready is low when full and high otherwise, from the second cycle
-       after reset. The output is held while valid and not taken.
+     - FIFO: ready is low when full and high otherwise, from the second
+       cycle after reset. The output is held while valid and not taken.
      - abc pdr
      - unbounded
      - pass
      - (F1)
    * - A1
-     - Arbiter: no two granted compute clients share a bank, and no granted
-       transfer group holds a bank of a granted compute request.
+     - Arbiter: no two granted compute clients share a bank, and no
+       granted transfer group holds a bank of a granted compute request.
      - abc pdr
      - unbounded
      - pass
-     - 3 to 10 s per size
+     - spad_arb:clients2 to clients4, tight3
    * - A2
-     - Arbiter: a grant goes only to a valid request or a presented group,
-       and none while blocked.
+     - Arbiter: a grant goes only to a valid request or a presented
+       group, and none while blocked.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A3
-     - Arbiter: a compute request held valid is granted within NumClients +
-       2 cycles that are neither blocked nor yielded to a transfer beat. With
-       3 clients it is granted within 3.
+     - Arbiter: a compute request held valid is granted within NumClients
+       + 2 cycles that are neither blocked nor yielded to a transfer
+       beat. With 3 clients it is granted within 3.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A4
-     - Arbiter: a compute request is refused only while blocked, for another
-       compute grant on one of its banks, or while it yields to a transfer
-       beat of one of its groups that has lost seven cycles.
+     - Arbiter: a compute request is refused only while blocked, for
+       another compute grant on one of its banks, or while it yields to a
+       transfer beat of one of its groups that has lost seven cycles.
      - abc pdr
      - unbounded
      - pass
@@ -149,76 +168,116 @@ together.
      - pass
      - (A1)
    * - G1
-     - Address quad: in modulo mode the index stays below the modulo length
-       after any number of steps from a legal load.
+     - Address quad: in modulo mode the index stays below the modulo
+       length after any number of steps from a legal load.
      - smtbmc bitwuzla, k-induction
      - unbounded
      - pass
-     - 2 s (8 bit), 4 s (32 bit)
+     - agu:index8, agu:index32
    * - G2
-     - Address quad: the index equals a reference model in every mode, with
-       reverse carry computed by a ripple from bit RC_BITS-1 down to bit 0
-       and modulo by a remainder.
+     - Address quad: the index equals a reference model in every mode,
+       with reverse carry computed by a ripple from bit RC_BITS-1 down to
+       bit 0 and modulo by a remainder.
      - smtbmc bitwuzla, k-induction
      - unbounded
      - pass
      - (G1)
    * - G3
-     - Address quad: the address is the base plus the index shifted by Shift.
+     - Address quad: the address is the base plus the index shifted by
+       Shift.
      - smtbmc bitwuzla, k-induction
      - unbounded
      - pass
      - (G1)
    * - S1
-     - Store limb tracker: the busy bit of a job stays high while any write
-       of a limb of that job is outstanding, from its burst issue to its
-       response.
+     - Store limb tracker: the busy bit of a job stays high while any
+       write of a limb of that job is outstanding, from its burst issue
+       to its response.
      - smtbmc yices, k-induction
      - unbounded
      - pass
-     - 4 s
+     - store_limbs:busy
    * - P1
-     - Store port: after the abort mask of a job rises, at most one new AW of
-       the job is presented, and none from the third cycle of the mask.
+     - Store port: after the abort mask of a job rises, at most one new
+       AW of the job is presented, and none from the third cycle of the
+       mask.
      - abc pdr
      - unbounded
      - pass
-     - 222 s
+     - store_port:fence
    * - P2
-     - Store port: from the cycle after the mask rises, at most one W beat
-       labelled with the job is newly presented with strobes, and every one
-       newly presented from the third cycle of the mask has WSTRB zero.
+     - Store port: from the cycle after the mask rises, at most one W
+       beat labelled with the job is newly presented with strobes, and
+       every one newly presented from the third cycle of the mask has
+       WSTRB zero.
      - abc pdr
      - unbounded
      - pass
      - (P1)
    * - P3
-     - Store port: the job label of every W beat is the job of the burst it
-       belongs to, as the harness records the bursts in push order, WLAST
-       closes each burst on its 16th or only beat, and a waiting beat is
-       stable.
+     - Store port: the job label of every W beat is the job of the burst
+       it belongs to, as the harness records the bursts in push order,
+       WLAST closes each burst on its 16th or only beat, and a waiting
+       beat is stable.
      - abc bmc3
      - 20 cycles
      - pass
-     - 89 s
+     - store_port:track
+   * - E1
+     - Store retry fence: no data burst or trailer of a job is pushed to
+       a port with another attempt than that of a limb entry of the job
+       whose bursts are not all acknowledged, whichever STORE step the
+       burst comes from. A port presents a burst's AW only after its
+       push, and an acknowledgement follows its AW, so no AW of a retried
+       attempt is presented while a write of the aborted attempt is
+       unacknowledged.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - store_fence:fence
+   * - T1
+     - Store steps: at most two steps of a job are held, and room is
+       offered to a job exactly when it holds fewer.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - store_fence:steps
+   * - T2
+     - Store steps: a record holds its step from acceptance until address
+       generation writes it back done, or until its job is aborted while
+       the record is not in service, and no step is accepted into a held
+       record, so no step is lost.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (T1)
+   * - T3
+     - Store steps: a record is handed to address generation only while
+       it holds a step and is not in service, never while another limb is
+       in service, and its in-service flag follows the hand-over and the
+       write-back, so no step is served twice at once.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (T1)
    * - I1
      - Integrity: an attempt gets at most one outcome (close OK, retry or
        FAULT).
      - abc bmc3
      - 12 cycles
      - pass
-     - 97 s
+     - integrity:strict
    * - I2
-     - Integrity: close OK only if no event of the attempt was taken up to
-       and including the request cycle and the mask is low.
+     - Integrity: close OK only if no event of the attempt was taken up
+       to and including the request cycle and the mask is low.
      - abc bmc3
      - 12 cycles
      - pass
      - (I1)
    * - I3
      - Integrity: retry and FAULT only for an aborted attempt. CLOSE_RSP
-       follows every close request in the next cycle with its entry. At most
-       one retry or FAULT pulse per cycle.
+       follows every close request in the next cycle with its entry. At
+       most one retry or FAULT pulse per cycle.
      - abc bmc3
      - 12 cycles
      - pass
@@ -230,21 +289,20 @@ together.
      - pass
      - (I1)
    * - I5
-     - Integrity: no retry, and no FAULT without quarantine, while a unit is
-       busy with the entry.
+     - Integrity: no retry, and no FAULT without quarantine, while a unit
+       is busy with the entry.
      - abc bmc3
      - 12 cycles
-     - fail
-     - 60 s
+     - pass
+     - integrity:outcome, integrity:strict
 
-Rows I1 to I4 are the result of the task with strict units (section
-`Environment`_), in which I5 holds as well. The task with the units as
-specified fails on I5 at step 6, as described in section `Findings`_, and
-checks I1 to I4 only up to that step. Every cover task reached all its cover
+Rows I1 to I4 are proved by the task with strict units (section
+`Environment`_), and I5 by both tasks. The task with the units as specified
+checks I1 to I5 with the same depth. Every cover task reached all its cover
 statements.
 
-The simulation runs of the concurrent SVA are listed below, each 20,000 or
-40,000 cycles long.
+The store fence harness has no simulation run, and the simulation runs of
+the other harnesses are listed below, each 20,000 or 40,000 cycles long.
 
 .. list-table:: SVA simulation runs
    :header-rows: 1
@@ -268,7 +326,7 @@ The simulation runs of the concurrent SVA are listed below, each 20,000 or
      - pass
    * - ``integrity``
      - specified units
-     - fail (I5)
+     - pass
    * - ``integrity_strict``
      - strict units
      - pass
@@ -305,6 +363,21 @@ the interface specification or of the unit's port contract.
        taken only when offered and return only when asked, in any order and
        delay. Write responses are free, with any ID, which covers every
        order. The mask reaches the port through the store engine's register.
+   * - ``vz_store_steps``, ``vz_store_issue``, ``vz_store_limbs``
+     - Address generation holds a limb from the record hand-over to the end
+       of the limb and writes the record back in the next cycle. Its
+       candidates come only while a limb is in service, a first data burst
+       exactly when no limb is open and a trailer only after the limb's
+       data. The step's job and attempt are held while its limb is open.
+       Completion records are taken once, after their push. Responses of
+       the tracked entry follow its bursts, at most 300 outstanding. Every
+       other input is free, including aborts, write responses of other
+       entries and poisoned beats. The fence task leaves the step records
+       out, so records are handed over at any time and the attempt of every
+       job is free. The step task leaves issue and limb tracking out, so a
+       limb may end in any cycle and any job may be fenced. Both are
+       supersets of the engine's behaviour. The record RAM returns free
+       words, because only the free step fields read them.
    * - ``vz_integrity``
      - An attempt starts on a free entry or after its retry, with the next
        attempt number, and is closed at most once while live, with its own
@@ -317,8 +390,8 @@ the interface specification or of the unit's port contract.
 Findings
 ========
 
-One property fails, and one reading of the fence needs a precise statement.
-Both are listed below as stimulus, expected and seen behaviour.
+One reading of the fence needs a precise statement. It is listed below as
+stimulus, expected and seen behaviour.
 
 .. list-table:: Counterexamples
    :header-rows: 1
@@ -328,17 +401,6 @@ Both are listed below as stimulus, expected and seen behaviour.
      - Stimulus
      - Expected
      - Seen
-   * - I5
-     - RETRY_LIMIT 0. Entry J starts in cycle 1. In cycle 2 an error event
-       of the attempt arrives while no unit is busy with J. In cycle 3, the
-       first cycle of the mask, a unit raises busy for J for a command it
-       accepted in cycle 2, and holds it.
-     - No FAULT while the unit is busy. The entry waits for the drain, or
-       faults with quarantine after DRAIN_TIMEOUT.
-     - JOB_FAULT in cycle 5 without quarantine while the unit is busy. The
-       sequencer decides in cycle 3 on the registered busy of cycle 2. The
-       retry decision uses the same registered busy, and the unit's own
-       assertion ``a_fault_not_busy`` fires in the SVA run.
    * - P2
      - The mask of job J rises in cycle m while the port loads a beat of J
        into its W register.
@@ -348,6 +410,32 @@ Both are listed below as stimulus, expected and seen behaviour.
        engine's register. From cycle m+2 on every new beat of J has WSTRB
        zero, well inside the 64-cycle abort bound, so P2 is proved in that
        form (cover ``c_late_beat`` reaches the case).
+
+The integrity unit as specified now passes I5 to 12 cycles, and its SVA run
+passes. The case that failed before (a unit raising busy in the first cycle
+of the mask for a command accepted one cycle earlier, with RETRY_LIMIT 0) is
+inside that depth.
+
+The store fence and step proofs were each run once against a copy of the
+design with a real change, to show that they can fail. Both runs are
+bounded (``smtbmc bitwuzla``, 16 cycles) and are not part of ``make
+formal``.
+
+.. list-table:: Negative checks
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Proof
+     - Change in the copy
+     - Result
+   * - E1
+     - ``vz_store_issue`` issues a data burst without waiting for
+       ``older_i``
+     - E1 fails at step 5
+   * - T1 to T3
+     - ``vz_store_steps`` drops a record of an aborted job while it is in
+       service
+     - T2 fails at step 6
 
 Limits
 ======
@@ -360,7 +448,11 @@ cycles, which reaches a retry followed by a second attempt that closes OK
 and the release of a quarantined entry. That every aborted attempt reaches
 an outcome, the fault-record queue, the counters and the watchdog budget are
 not proved. FIFO depths above 3 and arbiters with more than 4 clients are
-not run.
+not run. The store fence harness checks the issue stage and limb tracking
+with address generation, the ports, the checksum accumulators and the
+record RAM left free, and has no SVA simulation run. That a port presents
+an AW only after its push, which E1 relies on, is read from the port's
+design and is not a separate proof.
 
 Running
 =======
@@ -371,5 +463,160 @@ failed``. It exits non-zero if any task fails, is undecided, errors or runs
 past ``FORMAL_LIMIT``, or if any simulation fails. The limit is 1,800 s per
 proof task. SymbiYosys work folders are ``build/formal/<name>_<task>``, logs
 are in ``build/formal/logs`` and simulation builds in ``build/formal/sim``.
-A full run took 11 minutes on a shared, loaded machine, most of it in the
-store port's fence proof.
+Section `Runs`_ gives the times of the last runs.
+
+Runs
+====
+
+``make formal`` was run in full twice on the present design, once with
+``taskset -c 2-7`` and once with ``taskset -c 2,3`` (two cores), both on the
+shared development machine while other jobs were running. The first run
+did not yet hold the store fence proofs. The table below gives each check
+with its result and time in seconds.
+
+.. list-table:: Times of make formal
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Check
+     - Result
+     - Time, 6 cores
+     - Time, 2 cores
+   * - ``fifo:depth1``
+     - pass
+     - 1
+     - 2
+   * - ``fifo:depth2``
+     - pass
+     - 1
+     - 3
+   * - ``fifo:depth3``
+     - pass
+     - 1
+     - 5
+   * - ``fifo:cover``
+     - pass
+     - 1
+     - 2
+   * - ``spad_arb:clients2``
+     - pass
+     - 1
+     - 6
+   * - ``spad_arb:clients3``
+     - pass
+     - 3
+     - 9
+   * - ``spad_arb:clients4``
+     - pass
+     - 3
+     - 16
+   * - ``spad_arb:tight3``
+     - pass
+     - 2
+     - 7
+   * - ``spad_arb:cover``
+     - pass
+     - 2
+     - 3
+   * - ``agu:index8``
+     - pass
+     - 1
+     - 3
+   * - ``agu:index32``
+     - pass
+     - 4
+     - 14
+   * - ``agu:cover``
+     - pass
+     - 0
+     - 2
+   * - ``store_limbs:busy``
+     - pass
+     - 6
+     - 22
+   * - ``store_limbs:cover``
+     - pass
+     - 3
+     - 7
+   * - ``store_port:fence``
+     - pass
+     - 349
+     - 556
+   * - ``store_port:track``
+     - pass
+     - 237
+     - 230
+   * - ``store_port:cover``
+     - pass
+     - 107
+     - 118
+   * - ``store_fence:fence``
+     - pass
+     - not run
+     - 29
+   * - ``store_fence:steps``
+     - pass
+     - not run
+     - 22
+   * - ``store_fence:cover``
+     - pass
+     - not run
+     - 44
+   * - ``integrity:outcome``
+     - pass
+     - 279
+     - 251
+   * - ``integrity:strict``
+     - pass
+     - 310
+     - 107
+   * - ``integrity:cover``
+     - pass
+     - 161
+     - 71
+   * - ``sva:fifo_d1``
+     - pass
+     - 29
+     - 1
+   * - ``sva:fifo_d3``
+     - pass
+     - 7
+     - 1
+   * - ``sva:spad_arb_n3``
+     - pass
+     - 8
+     - 1
+   * - ``sva:agu_i8``
+     - pass
+     - 7
+     - 1
+   * - ``sva:agu_i32``
+     - pass
+     - 9
+     - 2
+   * - ``sva:store_limbs``
+     - pass
+     - 11
+     - 1
+   * - ``sva:store_port``
+     - pass
+     - 29
+     - 4
+   * - ``sva:integrity``
+     - pass
+     - 48
+     - 6
+   * - ``sva:integrity_strict``
+     - pass
+     - 51
+     - 6
+
+The first run closed with ``formal: 29 passed, 0 failed`` after 28 minutes,
+and the two-core run with ``formal: 32 passed, 0 failed`` after 26 minutes.
+The longest task, the store port's fence proof, took 556 s on two cores,
+below the limit of 1,800 s. The simulation times of the two-core run are
+short because its builds were kept from the first run. After the tracked
+entry logic of the store limb and store fence harnesses was moved into one
+module (``fv_store_entry``), their tasks and the ``store_limbs`` simulation
+were run again on two cores and passed (store_fence:fence 11 s, steps 7 s,
+cover 18 s).

@@ -28,7 +28,8 @@ FORMAL_SIMS   := fifo_d1:fifo:-GDepth=1 fifo_d3:fifo:-GDepth=3 \
 FV_SRC_fifo        := rtl/pkg/vz_pkg.sv rtl/common/vz_fifo.sv
 FV_SRC_spad_arb    := rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv rtl/spad/vz_spad_side.sv
 FV_SRC_agu         := rtl/pkg/vz_pkg.sv rtl/common/vz_agu.sv
-FV_SRC_store_limbs := rtl/pkg/vz_pkg.sv rtl/store/vz_store_pkg.sv rtl/store/vz_store_limbs.sv
+FV_SRC_store_limbs := rtl/pkg/vz_pkg.sv rtl/store/vz_store_pkg.sv rtl/store/vz_store_limbs.sv \
+                      dv/formal/store_limbs/fv_store_entry.sv
 FV_SRC_store_port  := rtl/pkg/vz_pkg.sv rtl/store/vz_store_pkg.sv rtl/common/vz_ram_1r1w.sv \
                       rtl/store/vz_store_port.sv
 FV_SRC_integrity   := rtl/pkg/vz_pkg.sv rtl/common/vz_fifo.sv $(shell cat rtl/integrity/integrity.f)

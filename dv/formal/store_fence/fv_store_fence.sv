@@ -275,39 +275,32 @@ module fv_store_fence
   logic                e_seen_q;
   logic                mixed;
 
-  assign e_alloc = alloc.valid && (alloc.ent == ent_sel_i);
-  assign e_inc   = inc_valid && (inc_ent == ent_sel_i);
-  assign e_close = close.valid && (close.ent == ent_sel_i);
-
-  always_comb begin
-    e_done = '0;
-    for (int p = 0; p < AxiPorts; p++) begin
-      e_done = e_done + DoneW'(bdone_i[p].valid && (bdone_i[p].kind != KindCpl) &&
-                               (bdone_i[p].ent == ent_sel_i));
-    end
-  end
+  fv_store_entry u_entry (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ent_i       (ent_sel_i),
+    .alloc_i     (alloc),
+    .inc_valid_i (inc_valid),
+    .inc_ent_i   (inc_ent),
+    .close_i     (close),
+    .bdone_i     (bdone_i),
+    .alloc_o     (e_alloc),
+    .inc_o       (e_inc),
+    .close_o     (e_close),
+    .done_o      (e_done),
+    .open_o      (e_open_q),
+    .job_o       (e_job_q),
+    .attempt_o   (e_attempt_q),
+    .out_o       (out_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_open_q    <= 1'b0;
-      e_job_q     <= '0;
-      e_attempt_q <= '0;
-      out_q       <= '0;
-      e_seen_q    <= 1'b0;
-    end else begin
-      out_q <= out_q + OutW'(e_inc) - OutW'(e_done);
-      if (e_alloc) begin
-        e_seen_q <= 1'b0;
-      end else if (out_q != '0) begin
-        e_seen_q <= 1'b1;
-      end
-      if (e_alloc) begin
-        e_open_q    <= 1'b1;
-        e_job_q     <= alloc.job;
-        e_attempt_q <= alloc.attempt;
-      end else if (e_close) begin
-        e_open_q <= 1'b0;
-      end
+      e_seen_q <= 1'b0;
+    end else if (e_alloc) begin
+      e_seen_q <= 1'b0;
+    end else if (out_q != '0) begin
+      e_seen_q <= 1'b1;
     end
   end
 
@@ -529,8 +522,8 @@ module fv_store_fence
 
   // A step is neither lost nor duplicated: the tracked record holds its
   // step from acceptance to its done write-back or abort, no step is
-  // accepted into it meanwhile, it is handed out only while not in service,
-  // and never for an aborted or fenced job.
+  // accepted into it meanwhile, and it is handed out only while it is not
+  // in service and no other limb is.
   f_rec_held: assert property (@(posedge clk_i)
     !rst_ni || (u_steps.valid_q[rec_sel_i] == r_live_q));
   f_rec_job: assert property (@(posedge clk_i)

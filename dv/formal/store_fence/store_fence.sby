@@ -21,9 +21,9 @@ steps: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-fence: read_slang -D FORMAL -D FV_FENCE vz_pkg.sv vz_store_pkg.sv vz_ram_1r1w.sv fv_ram_free.sv vz_store_steps.sv vz_store_issue.sv vz_store_limbs.sv fv_store_fence.sv --top fv_store_fence
-steps: read_slang -D FORMAL -D FV_STEPS vz_pkg.sv vz_store_pkg.sv vz_ram_1r1w.sv fv_ram_free.sv vz_store_steps.sv vz_store_issue.sv vz_store_limbs.sv fv_store_fence.sv --top fv_store_fence
-cover: read_slang -D FORMAL -D FV_COVER vz_pkg.sv vz_store_pkg.sv vz_ram_1r1w.sv fv_ram_free.sv vz_store_steps.sv vz_store_issue.sv vz_store_limbs.sv fv_store_fence.sv --top fv_store_fence
+fence: read_slang -D FORMAL -D FV_FENCE vz_pkg.sv vz_store_pkg.sv vz_ram_1r1w.sv fv_ram_free.sv vz_store_steps.sv vz_store_issue.sv vz_store_limbs.sv fv_store_entry.sv fv_store_fence.sv --top fv_store_fence
+steps: read_slang -D FORMAL -D FV_STEPS vz_pkg.sv vz_store_pkg.sv vz_ram_1r1w.sv fv_ram_free.sv vz_store_steps.sv vz_store_issue.sv vz_store_limbs.sv fv_store_entry.sv fv_store_fence.sv --top fv_store_fence
+cover: read_slang -D FORMAL -D FV_COVER vz_pkg.sv vz_store_pkg.sv vz_ram_1r1w.sv fv_ram_free.sv vz_store_steps.sv vz_store_issue.sv vz_store_limbs.sv fv_store_entry.sv fv_store_fence.sv --top fv_store_fence
 prep -flatten -top fv_store_fence
 memory_map
 opt -fast
@@ -37,4 +37,5 @@ fv_ram_free.sv
 ../../../rtl/store/vz_store_steps.sv
 ../../../rtl/store/vz_store_issue.sv
 ../../../rtl/store/vz_store_limbs.sv
+../store_limbs/fv_store_entry.sv
 fv_store_fence.sv

@@ -102,27 +102,35 @@ module fv_store_limbs
 
   // Writes of the tracked entry from their burst issue to their response.
   // The entry is open from its allocation to its close.
-  logic [ EntW-1:0] ent_q;
-  logic             e_alloc;
-  logic             e_inc;
-  logic             e_close;
-  logic [DoneW-1:0] e_done;
-  logic             e_open_q;
-  logic             e_alloc_q;
-  logic [ JobW-1:0] e_job_q;
-  logic [ OutW-1:0] out_q;
+  logic [    EntW-1:0] ent_q;
+  logic                e_alloc;
+  logic                e_inc;
+  logic                e_close;
+  logic [   DoneW-1:0] e_done;
+  logic                e_open_q;
+  logic                e_alloc_q;
+  logic [    JobW-1:0] e_job_q;
+  logic [AttemptW-1:0] e_attempt_q;
+  logic [    OutW-1:0] out_q;
 
-  assign e_alloc = alloc_i.valid && (alloc_i.ent == ent_sel_i);
-  assign e_inc   = inc_valid_i && (inc_ent_i == ent_sel_i);
-  assign e_close = close_i.valid && (close_i.ent == ent_sel_i);
-
-  always_comb begin
-    e_done = '0;
-    for (int p = 0; p < AxiPorts; p++) begin
-      e_done = e_done + DoneW'(bdone_i[p].valid && (bdone_i[p].kind != KindCpl) &&
-                               (bdone_i[p].ent == ent_sel_i));
-    end
-  end
+  fv_store_entry u_entry (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .ent_i       (ent_sel_i),
+    .alloc_i     (alloc_i),
+    .inc_valid_i (inc_valid_i),
+    .inc_ent_i   (inc_ent_i),
+    .close_i     (close_i),
+    .bdone_i     (bdone_i),
+    .alloc_o     (e_alloc),
+    .inc_o       (e_inc),
+    .close_o     (e_close),
+    .done_o      (e_done),
+    .open_o      (e_open_q),
+    .job_o       (e_job_q),
+    .attempt_o   (e_attempt_q),
+    .out_o       (out_q)
+  );
 
   always_ff @(posedge clk_i) begin
     ent_q <= ent_sel_i;
@@ -130,19 +138,9 @@ module fv_store_limbs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e_open_q  <= 1'b0;
       e_alloc_q <= 1'b0;
-      e_job_q   <= '0;
-      out_q     <= '0;
-    end else begin
-      out_q <= out_q + OutW'(e_inc) - OutW'(e_done);
-      if (e_alloc) begin
-        e_open_q  <= 1'b1;
-        e_alloc_q <= 1'b1;
-        e_job_q   <= alloc_i.job;
-      end else if (e_close) begin
-        e_open_q <= 1'b0;
-      end
+    end else if (e_alloc) begin
+      e_alloc_q <= 1'b1;
     end
   end
 

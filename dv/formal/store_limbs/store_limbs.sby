@@ -17,11 +17,12 @@ busy: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL vz_pkg.sv vz_store_pkg.sv vz_store_limbs.sv fv_store_limbs.sv --top fv_store_limbs
+read_slang -D FORMAL vz_pkg.sv vz_store_pkg.sv vz_store_limbs.sv fv_store_entry.sv fv_store_limbs.sv --top fv_store_limbs
 prep -flatten -top fv_store_limbs
 
 [files]
 ../../../rtl/pkg/vz_pkg.sv
 ../../../rtl/store/vz_store_pkg.sv
 ../../../rtl/store/vz_store_limbs.sv
+fv_store_entry.sv
 fv_store_limbs.sv

@@ -90,6 +90,7 @@ measured-results table below, each with the target that produced it.
 | `make test-top-full` | top-level cases on the full 16 MiB scratchpad (`dv/tests/cases/top_full.list`) | needs a second testbench build |
 | `make formal` | SymbiYosys proofs and their SVA simulations (`doc/formal.rst`) | proof time |
 | `make mutants-eqy` | equivalence proofs of the mutant rows listed in `dv/mutants/equivalent.tsv` | proof time |
+| `make mutants-eqy-controls` | the same proofs on a control copy with a real change per row, each of which must fail (`dv/mutants/eqy/controls.tsv`) | proof time |
 | `make coverage` | unit suites and `test-top` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
 | `make perf-ntt24` | 24 resident limbs at 2^16 on the full scratchpad | run time |
 | `make perf-keyswitch` | read-port use of the key inner product at a 200-cycle read latency | run time |
@@ -158,8 +159,8 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
-| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; the equivalence proofs run PDR on every partition and were rerun on the present design: `mutants-eqy: 9 passed, 0 failed`, and every row's control gate was found different (`mutants-eqy-controls: 9 failed as they should, 0 did not`); `make mutants` was not rerun | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence) | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
 vector, automorphism and basis conversion units connected as compute clients,
@@ -216,11 +217,10 @@ with its reason.
 * Mutants M79 and M81 of the store engine survive `test-store` and are
   listed in `dv/mutants/known_survivors.tsv`. Both look equivalent on
   reading but have no eqy proof.
-* The equivalence proofs of M04, M07, M08, M59, M66 and M71, and the `sat`
-  partitions of M40, use eqy's `sat` strategy, which on the installed
-  Yosys passed a register change that the SymbiYosys engines find
-  different. Only M26's proof uses PDR with a negative control, so the
-  other proofs should be redone that way.
+* The store retry fence proof (`make formal`, store_fence:fence) checks the
+  issue stage and limb tracking with address generation and the ports left
+  free, and has no simulation run of its harness. That a port presents an
+  AW only after the burst's push is read from the port's design, not proved.
 * `make coverage` was last completed before the forced-fault counts, the
   eight new cover points and the store engine's step records, so its
   figures above are from that run, and a cover point that needs sixteen
