@@ -31,16 +31,26 @@ if { [string match 4_* $stage] || [string match 5_* $stage] } {
 # -----------------------------------------------------------------------------
 
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
+set macros 0
+set area 0.0
 foreach inst [$block getInsts] {
-  if { ![string match "*TAPCELL*" [[$inst getMaster] getName]] &&
-       ![string match "FILLER*" [[$inst getMaster] getName]] &&
-       ![string match "DECAP*" [[$inst getMaster] getName]] } {
+  set master [$inst getMaster]
+  if { ![string match "*TAPCELL*" [$master getName]] &&
+       ![string match "FILLER*" [$master getName]] &&
+       ![string match "DECAP*" [$master getName]] } {
     incr cells
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+    if { [$master isBlock] } {
+      incr macros
+    }
   }
 }
 puts "report: stage $stage"
 puts "report: cells $cells"
+puts "report: macros $macros"
+puts [format "report: area %.0f um2" $area]
 puts "report: flops [llength [all_registers]]"
 
 foreach corner $::env(CORNERS) {
@@ -66,4 +76,5 @@ if { [string match 5_* $stage] } {
     }
   }
   puts "report: nets routed $routed of $signal"
+  write_verilog $::env(RESULTS_DIR)/$stage.v
 }

@@ -1,40 +1,74 @@
 # =============================================================================
-# syn.mk : lane layout, fault simulation and unit-by-unit synthesis
+# syn.mk : layout, fault simulation and unit-by-unit synthesis
 # =============================================================================
 
-.PHONY: synth-lane pnr-lane faultsim synth synth-unit synth-cells
+.PHONY: synth-lane pnr pnr-lane gls-bfly faultsim synth synth-unit synth-cells
 
 # The flow is a make of its own, so the caller's flags are not passed down.
 ORFS        = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
               make --no-print-directory -f $(FLOW_HOME)/Makefile
 SYN_DIR     = $(abspath $(BUILD))/syn
-LANE_FLOW   = $(ORFS) DESIGN_CONFIG=$(abspath syn/lane/config.mk) \
-              WORK_HOME=$(SYN_DIR)/lane NUM_CORES=4
-LANE_OUT    = $(SYN_DIR)/lane/results/asap7/vz_modmul_lane/base
-LANE_NET    = $(LANE_OUT)/1_2_yosys.v
-LANE_REPORT = $(LANE_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl)
 
 # =============================================================================
-# One multiplier lane
+# Layout of one block or unit of syn/pnr/blocks.tsv
 # =============================================================================
 
-$(LANE_NET): syn/lane/config.mk syn/constraint.sdc rtl/common/vz_modmul.sv \
+PNR_CORES  ?= 3
+PNR_ROW     = $(shell awk -v b=$(1) '$$1 == b' syn/pnr/blocks.tsv)
+PNR_FLOW    = $(ORFS) DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+              WORK_HOME=$(SYN_DIR)/pnr/$(1) VZ_BLOCK=$(1) NUM_CORES=$(PNR_CORES)
+PNR_REPORT  = $(call PNR_FLOW,$(1)) run RUN_SCRIPT=$(abspath syn/report.tcl)
+
+pnr:
+	@test -n "$(call PNR_ROW,$(BLOCK))" || { echo "pnr: give BLOCK=<name of syn/pnr/blocks.tsv>"; exit 1; }
+	@mkdir -p $(SYN_DIR)/pnr/$(BLOCK)
+	$(call PNR_FLOW,$(BLOCK)) route
+	set -o pipefail; $(call PNR_REPORT,$(BLOCK)) REPORT_STAGE=5_route RUN_LOG_NAME_STEM=report_route \
+	  | grep '^report:' | tee $(SYN_DIR)/pnr/$(BLOCK)/route.txt
+	$(PYTHON) syn/pnr_row.py --block $(BLOCK) --instances $(word 3,$(call PNR_ROW,$(BLOCK))) \
+	  --report $(SYN_DIR)/pnr/$(BLOCK)/route.txt \
+	  --logs $(SYN_DIR)/pnr/$(BLOCK)/logs/asap7/$(BLOCK)/base | tee $(SYN_DIR)/pnr/$(BLOCK)/row.txt
+
+pnr-lane:
+	@$(MAKE) --no-print-directory pnr BLOCK=lane PNR_CORES=4
+
+# =============================================================================
+# NTT unit test on the routed butterfly
+# =============================================================================
+
+# Every butterfly of the unit is the routed netlist, with zero-delay cell
+# models, and the vectors and checks are those of make test-ntt.
+GLS_DIR     = $(SYN_DIR)/gls
+GLS_NET     = $(SYN_DIR)/pnr/bfly/results/asap7/bfly/base/5_route.v
+GLS_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS   = $(foreach f,AO INVBUF OA SIMPLE,$(GLS_STDCELL)/asap7sc7p5t_$(f)_RVT_TT_201020.v)
+GLS_SRC     = $(filter-out rtl/ntt/vz_ntt_bfly.sv,$(NTT_SRC)) $(GLS_NET) \
+              $(GLS_DIR)/cells.v $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v dv/gls/asap7_seq.v
+
+gls-bfly: $(NTT_VEC)/seed.hex
+	@test -s $(GLS_NET) || { echo "gls-bfly: no routed butterfly, run make pnr BLOCK=bfly"; exit 1; }
+	@mkdir -p $(GLS_DIR)/obj
+	sed '/^primitive/,/^endprimitive/d' $(GLS_CELLS) > $(GLS_DIR)/cells.v
+	$(VERILATOR) $(VL_SIM) -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --timescale 1ns/1ps +incdir+dv/unit/common \
+	  --top-module tb_vz_ntt -Mdir $(GLS_DIR)/obj -o Vtb_vz_ntt $(GLS_SRC)
+	$(GLS_DIR)/obj/Vtb_vz_ntt $(VL_RUN) +vec=$(NTT_VEC)
+
+# =============================================================================
+# One multiplier lane, synthesis and floorplan
+# =============================================================================
+
+LANE_NET    = $(SYN_DIR)/pnr/lane/results/asap7/lane/base/1_2_yosys.v
+
+$(LANE_NET): syn/pnr/config.mk syn/pnr/blocks.tsv syn/constraint.sdc rtl/common/vz_modmul.sv \
              rtl/common/vz_modmul_mul16.sv rtl/pkg/vz_pkg.sv
-	@mkdir -p $(SYN_DIR)/lane
-	$(LANE_FLOW) clean_synth
-	$(LANE_FLOW) synth
+	@mkdir -p $(SYN_DIR)/pnr/lane
+	$(call PNR_FLOW,lane) clean_synth
+	$(call PNR_FLOW,lane) synth
 
 synth-lane: $(LANE_NET)
-	$(LANE_FLOW) floorplan
-	set -o pipefail; $(LANE_REPORT) REPORT_STAGE=2_floorplan RUN_LOG_NAME_STEM=report_floorplan \
-	  | grep '^report:' | tee $(SYN_DIR)/lane/floorplan.txt
-
-pnr-lane: $(LANE_NET)
-	$(LANE_FLOW) route
-	set -o pipefail; $(LANE_REPORT) REPORT_STAGE=5_route RUN_LOG_NAME_STEM=report_route \
-	  | grep '^report:' | tee $(SYN_DIR)/lane/route.txt
-	@grep -h 'Number of violations\|violation count' \
-	  $(SYN_DIR)/lane/logs/asap7/vz_modmul_lane/base/5_2_route.log | tail -n 1
+	$(call PNR_FLOW,lane) floorplan
+	set -o pipefail; $(call PNR_REPORT,lane) REPORT_STAGE=2_floorplan RUN_LOG_NAME_STEM=report_floorplan \
+	  | grep '^report:' | tee $(SYN_DIR)/pnr/lane/floorplan.txt
 
 # =============================================================================
 # Stuck-at fault simulation of the lane netlist
