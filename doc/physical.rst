@@ -77,9 +77,11 @@ The flow settings are listed below.
      - ``CORNER = WC`` for synthesis, ``CORNERS = WC BC`` for timing
    * - Threads and limits
      - ``NUM_CORES = 2``, one run at a time, 14 GB of virtual memory and
-       120 minutes of wall time per run (four threads for the lane layout)
-   * - Lane floorplan
-     - core utilization 50%, aspect ratio 1, placement density 0.60
+       120 minutes of wall time per run; a layout runs alone on three
+       threads (four for the lane)
+   * - Layout floorplan
+     - per line of ``syn/pnr/blocks.tsv``: core utilization and placement
+       density, aspect ratio 1, macro halo 2 um
 
 The make targets are listed below. None of them is part of ``make ci``.
 
@@ -99,9 +101,16 @@ The make targets are listed below. None of them is part of ``make ci``.
      - Yosys generic gate count of one module by submodule, for reading
    * - ``make synth-lane``
      - lane synthesis and floorplan, then setup and hold slack per corner
+   * - ``make pnr BLOCK=b``
+     - one line of ``syn/pnr/blocks.tsv``: synthesis, floorplan,
+       placement, clock tree and routing, then RCX extraction, slack per
+       corner with propagated clocks and one table row
+       (``build/syn/pnr/b/row.txt``)
    * - ``make pnr-lane``
-     - lane placement, clock tree and routing, then RCX extraction and
-       slack per corner with propagated clocks
+     - ``make pnr BLOCK=lane`` on four threads
+   * - ``make gls-bfly``
+     - the NTT unit testbench with every butterfly replaced by the routed
+       netlist of ``make pnr BLOCK=bfly``
    * - ``make faultsim``
      - stuck-at fault simulation of the synthesized lane (see the Residue
        Check Fault Simulation datasheet)

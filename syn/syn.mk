@@ -37,20 +37,34 @@ pnr-lane:
 # =============================================================================
 
 # Every butterfly of the unit is the routed netlist, with zero-delay cell
-# models, and the vectors and checks are those of make test-ntt.
+# models, and the vectors and checks are those of make test-ntt. The netlist
+# is compiled once into a library that the 64 instances share, because a
+# flat build of all of them outgrows the machine. The case that forces a net
+# inside one butterfly is left out of the testbench copy, since the netlist
+# has no such net, and the final count of injected faults is one lower.
 GLS_DIR     = $(SYN_DIR)/gls
 GLS_NET     = $(SYN_DIR)/pnr/bfly/results/asap7/bfly/base/5_route.v
 GLS_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS   = $(foreach f,AO INVBUF OA SIMPLE,$(GLS_STDCELL)/asap7sc7p5t_$(f)_RVT_TT_201020.v)
-GLS_SRC     = $(filter-out rtl/ntt/vz_ntt_bfly.sv,$(NTT_SRC)) $(GLS_NET) \
-              $(GLS_DIR)/cells.v $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v dv/gls/asap7_seq.v
+GLS_FLAGS   = -Wno-fatal -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --timescale 1ns/1ps
+GLS_SRC     = $(filter-out rtl/ntt/vz_ntt_bfly.sv dv/unit/ntt/tb_vz_ntt.sv,$(NTT_SRC)) \
+              $(GLS_DIR)/tb_vz_ntt.sv $(GLS_DIR)/lib/vz_ntt_bfly_gate.sv \
+              $(GLS_DIR)/lib/libvz_ntt_bfly_gate.a
 
 gls-bfly: $(NTT_VEC)/seed.hex
 	@test -s $(GLS_NET) || { echo "gls-bfly: no routed butterfly, run make pnr BLOCK=bfly"; exit 1; }
-	@mkdir -p $(GLS_DIR)/obj
+	@rm -rf $(GLS_DIR)
+	@mkdir -p $(GLS_DIR)/lib $(GLS_DIR)/obj
 	sed '/^primitive/,/^endprimitive/d' $(GLS_CELLS) > $(GLS_DIR)/cells.v
-	$(VERILATOR) $(VL_SIM) -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --timescale 1ns/1ps +incdir+dv/unit/common \
-	  --top-module tb_vz_ntt -Mdir $(GLS_DIR)/obj -o Vtb_vz_ntt $(GLS_SRC)
+	sed '/task automatic case_fault/,/endtask/d; /case_fault();/d; s/err_count == 5,/err_count == 4,/' \
+	  dv/unit/ntt/tb_vz_ntt.sv > $(GLS_DIR)/tb_vz_ntt.sv
+	grep -q 'err_count == 4,' $(GLS_DIR)/tb_vz_ntt.sv
+	$(VERILATOR) --cc --build -j $(JOBS) --x-initial unique --x-assign unique $(GLS_FLAGS) \
+	  --lib-create vz_ntt_bfly_gate --top-module vz_ntt_bfly -Mdir $(GLS_DIR)/lib \
+	  $(GLS_NET) $(GLS_DIR)/cells.v $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v dv/gls/asap7_seq.v
+	sed -i 's/^module vz_ntt_bfly_gate /module vz_ntt_bfly /' $(GLS_DIR)/lib/vz_ntt_bfly_gate.sv
+	$(VERILATOR) $(VL_SIM) $(GLS_FLAGS) +incdir+dv/unit/common --top-module tb_vz_ntt \
+	  -Mdir $(GLS_DIR)/obj -o Vtb_vz_ntt $(GLS_SRC)
 	$(GLS_DIR)/obj/Vtb_vz_ntt $(VL_RUN) +vec=$(NTT_VEC)
 
 # =============================================================================

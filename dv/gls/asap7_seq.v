@@ -2,8 +2,9 @@
 // asap7_seq.v : ASAP7 flip-flop models without UDP tables
 // =============================================================================
 
-// Verilator cannot read the UDP tables of the platform's sequential models,
-// and the flow's own replacement covers only the flip-flops without reset.
+// The platform's sequential models are built from UDP tables, which the
+// simulator cannot read, and the flow's own replacement covers only the
+// flip-flops with an inverted output and no reset.
 
 module DFFASRHQNx1_ASAP7_75t_R (
   output reg QN,
@@ -21,6 +22,18 @@ module DFFASRHQNx1_ASAP7_75t_R (
     end else begin
       QN <= ~D;
     end
+  end
+
+endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+  output reg Q,
+  input      D,
+  input      CLK
+);
+
+  always @(posedge CLK) begin
+    Q <= D;
   end
 
 endmodule
