@@ -689,17 +689,286 @@ The seed read address and write data still reach 120 macros, which cover
 about 34,000 um², from one register each, so the layout must build buffer
 trees for these nets.
 
-Multiplier Lane Layout
-======================
+Layout
+======
+
+The whole of ``vz_top`` is not laid out. After synthesis it holds
+14,258,275 standard cells, 914,429 flip-flops and 507 macros without the
+128 scratchpad banks (table of the previous section), and OpenROAD needs
+far more than the 24 GiB of the build machine to place and route a design
+of that size. Layout is therefore run on the repeated datapath blocks and on
+the units that route within a few hours, one at a time, through the stock
+flow at 360 MHz with the constraint file above.
+
+Each layout is one line of ``syn/pnr/blocks.tsv``, read by the one flow
+configuration ``syn/pnr/config.mk``. ``make pnr BLOCK=b`` runs synthesis,
+floorplan, placement, clock tree synthesis and detailed routing, extracts
+the parasitics with OpenRCX, times both corners with propagated clocks
+(``syn/report.tcl``) and writes one table row (``syn/pnr_row.py``). The
+RAM wrappers of a unit map onto the platform's fake macros through
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, with a halo of 2 um and
+``GDS_ALLOW_EMPTY`` for their empty layouts. The lines of the table are
+listed below.
+
+.. list-table:: Layout runs (``syn/pnr/blocks.tsv``)
+   :header-rows: 1
+   :widths: 14 18 14 24 14 16
+
+   * - Line
+     - Top
+     - Instances in ``vz_top``
+     - Parameters
+     - Utilization
+     - Density
+   * - lane
+     - ``vz_modmul``
+     - 71
+     - ``Stages`` = 7
+     - 50%
+     - 0.60
+   * - bfly
+     - ``vz_ntt_bfly``
+     - 64
+     - defaults
+     - 50%
+     - 0.60
+   * - vlane
+     - ``vz_vmu_lane``
+     - 128
+     - defaults
+     - 50%
+     - 0.60
+   * - blane
+     - ``vz_bcu_mac``
+     - 64
+     - defaults
+     - 50%
+     - 0.60
+   * - autnet
+     - ``vz_aut_net``
+     - 39
+     - ``Width`` = 1
+     - 50%
+     - 0.60
+   * - integrity
+     - ``vz_integrity``
+     - 1
+     - defaults
+     - 40%
+     - 0.55
+   * - cmd
+     - ``vz_cmd``
+     - 1
+     - defaults
+     - 40%
+     - 0.55
+
+The automorphism network has no module per slice. Its two instances of
+``vz_aut_net`` (32 word bits and 7 residue bits) are made of bit slices,
+each a 128-lane network of 17 multiplexer levels with eight register stages,
+and all slices share one select pipeline. The autnet line lays out
+``vz_aut_net`` at a width of one bit, which is one slice with its own copy
+of the select pipeline.
+
+Layout Results
+--------------
+
+The figures below were measured by the make target named in each row,
+after detailed routing, with parasitics extracted by OpenRCX and read back
+as SPEF for both corners and with propagated clocks. Cells leave out tap,
+filler and decap cells, area is that of those cells, and DRC is the
+detailed router's violation count. Run time and peak memory cover the whole
+flow from synthesis, on three threads beside other builds on a machine with
+a load average of about 24.
+
+.. list-table:: Layouts at 360 MHz on ASAP7
+   :header-rows: 1
+
+   * - Block (make target)
+     - Instances
+     - Cells
+     - Flip-flops
+     - Area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Run time
+     - Peak memory
+   * - lane (``make pnr-lane``)
+     - 71
+     - 26,260
+     - 1,080
+     - not recorded
+     - +58
+     - +53
+     - +1,230
+     - +16
+     - 0
+     - 75 min on four threads
+     - not recorded
+   * - bfly (``make pnr BLOCK=bfly``)
+     - 64
+     - not finished
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - autnet (``make pnr BLOCK=autnet``)
+     - 39
+     - not finished
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 47 min, stopped
+     - 2.8 GiB
+   * - vlane (``make pnr BLOCK=vlane``)
+     - 128
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - blane (``make pnr BLOCK=blane``)
+     - 64
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - integrity (``make pnr BLOCK=integrity``)
+     - 1
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+   * - cmd (``make pnr BLOCK=cmd``)
+     - 1
+     - not run
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+
+The butterfly's routing run had not finished when this table was written.
+It met setup and hold at both corners after clock tree synthesis, where the
+flow estimates wire parasitics from placement and the clocks are propagated,
+as listed below with the other unfinished run. Hold repair at clock tree
+synthesis inserted 1,381 buffers in the butterfly, which left no setup
+violation.
+
+.. list-table:: Unfinished layouts after clock tree synthesis (``syn/report.tcl`` at stage 4_cts)
+   :header-rows: 1
+
+   * - Block (make target)
+     - Cells
+     - Flip-flops
+     - Area (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - bfly (``make pnr BLOCK=bfly``)
+     - 32,225
+     - 1,519
+     - 3,944
+     - +117
+     - +38
+     - +1,244
+     - +0.1
+   * - autnet (``make pnr BLOCK=autnet``)
+     - 8,789
+     - 1,088
+     - 1,143
+     - +1,655
+     - +66
+     - +1,933
+     - +2
+
+The automorphism slice is small but hard to route. Its levels move words
+between lanes far apart (rotations by up to 64 lanes, the sign and the
+powers of 5 across the whole row), so most of its wires cross a large part
+of the block. Global routing took 6 minutes, and detailed routing ended its initial
+pass with 2,212 violations after 25 minutes. The run was stopped in the
+first repair pass after 47 minutes in all, to free the machine for the
+butterfly, so it counts as one attempt that did not finish. A second
+attempt at a lower utilization was not made.
+
+The vector lane, the conversion lane, the integrity unit and the command
+processor were not laid out for lack of machine time. Their lines are in
+the table of runs and need only ``make pnr BLOCK=b``.
+
+Butterfly Netlist Simulation
+----------------------------
+
+``make gls-bfly`` runs the NTT unit testbench (``make test-ntt``) with its
+own reference vectors and checks, with all 64 butterflies of the unit
+replaced by the butterfly netlist and the rest of the unit in RTL. The
+netlist is simulated without delays, with the platform's combinational
+cell models and flip-flop models of ``dv/gls/asap7_seq.v``, and is
+compiled once into a library that the 64 instances share. The fault case
+of the testbench forces a net inside one butterfly that the netlist does
+not have, so it is left out, and the final count of injected faults is
+lowered from five to four.
+
+The runs are listed below. The routed netlist ``5_route.v`` did not exist
+yet, so the netlist after global routing was simulated (``make gls-bfly
+GLS_NET=.../5_1_grt.v``). It holds every cell of the routed design,
+including the clock tree and the hold buffers, because detailed routing
+adds only wires and, where the antenna rules need them, diodes without
+logic.
+
+.. list-table:: NTT unit testbench on butterfly netlists (``make gls-bfly``)
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Netlist
+     - Checks
+     - Result
+@@GLSROWS@@
+
+Multiplier Lane
+---------------
 
 One multiplier lane (``vz_modmul`` with ``Stages`` = 7 and the default
-one-bit tag) is also taken through placement and routing, from its own
-configuration ``syn/lane/config.mk`` and the same constraint file. The
-lane is the block that the NTT butterflies and the vector lanes
-instantiate, so its timing sets the clock of the whole datapath.
+one-bit tag) is the block that the NTT butterflies and the vector lanes
+instantiate, so its timing sets the clock of the whole datapath. Its
+figures below come from the run before the layout target was generalized,
+with the same flow settings.
 
 Lane Synthesis and Floorplan
-----------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The figures below were measured by ``make synth-lane``. Floorplan timing
 uses ideal clocks and no wire load, so its hold figures are not a sign-off
@@ -738,7 +1007,7 @@ it gives each of the eight tied-off set pins its own tie cell. Synthesis
 and floorplan took 3.5 minutes on a shared machine.
 
 Lane Placement and Routing
---------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The figures below were measured by ``make pnr-lane``, after detailed
 routing, with parasitics extracted by OpenRCX and read back as SPEF for both
@@ -789,12 +1058,17 @@ The following were not run, and no figure above depends on them.
 
 * Synthesis and timing of the automorphism unit since its result buffer
   changed, and a second run of the units whose rows come from the first.
-* Layout of any unit (placement, clock tree and routing). The lane is the
-  only block laid out (``make pnr-lane``).
+* Layout of the whole of ``vz_top``, which does not fit the machine's
+  memory.
+* Layout of the vector lane, the conversion lane, the integrity unit and
+  the command processor (``make pnr BLOCK=vlane``, ``blane``,
+  ``integrity`` and ``cmd``), the end of the butterfly's routing run, and a
+  second attempt at the automorphism slice.
 * Timing with wire parasitics or propagated clocks for any unit, and hold
   timing of the units.
-* Gate-level simulation of a synthesized or routed netlist, and
-  equivalence checking of a netlist against the RTL.
+* Simulation of a netlist after detailed routing, simulation with delays,
+  the fault case of the NTT unit testbench on a netlist, and equivalence
+  checking of a netlist against the RTL.
 * A scratchpad bank built from macros at full depth.
 * Fill, GDS merge and KLayout DRC (``make finish``). The router's own DRC
   count is the only layout check.

@@ -95,7 +95,9 @@ measured-results table below, each with the target that produced it.
 | `make perf-keyswitch` | read-port use of the key inner product at a 200-cycle read latency | run time |
 | `make test-keyswitch` | a key switch at 2^16 | run time |
 | `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
-| `make synth`, `make synth-lane`, `make pnr-lane` | synthesis and timing of every unit, layout of the multiplier lane (`doc/physical.rst`) | hours, and memory |
+| `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
+| `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
+| `make gls-bfly` | the NTT unit testbench with every butterfly replaced by the routed butterfly netlist | needs `make pnr BLOCK=bfly` first |
 | `make model` | the Murphi models of the job lifecycle (Debian package `rumur`) | run time |
 
 ## Features
@@ -156,6 +158,8 @@ Each figure below names the make target that measured it.
 | Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, before its result buffer change, not measured since); every other unit and block +296 ps or more; BC +764 ps; store engine measured before it took several STORE steps | `make synth` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
+| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly routing not finished (after clock tree synthesis WC setup +117 ps, hold +38 ps; BC setup +1,244 ps, hold +0.1 ps); automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
+| NTT unit testbench with every butterfly replaced by the butterfly netlist after global routing | every check passes | @@GLS@@ | `make gls-bfly` |
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
@@ -236,9 +240,13 @@ with its reason.
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
   read address and write data each reach 120 macros and need buffer trees
-  in layout. `make pnr` exists only for the multiplier lane (`make
-  pnr-lane`); the other units have no layout run, and the gate-level
-  simulation of a routed netlist has not been run.
+  in layout. The whole of `vz_top` does not route on the 24 GiB build
+  machine, so layout is run per block and unit (`make pnr BLOCK=b`). Only
+  the multiplier lane has finished routing. The butterfly's run had not
+  finished, the automorphism slice was stopped in detailed routing, and the
+  vector lane, conversion lane, integrity unit and command processor have
+  not been laid out. The butterfly netlist was simulated after global
+  routing, not after detailed routing.
 * The modulus table (60 entries of 97 bits, one-cycle lookups for every
   unit) is held in flip-flops and costs about 80,000 Yosys generic gates,
   more area than a build from register-file macros, which would change the
