@@ -956,7 +956,17 @@ logic.
    * - Netlist
      - Checks
      - Result
-@@GLSROWS@@
+   * - After synthesis (``1_2_yosys.v``), first run, with the count
+       of injected faults still at five
+     - 33 of 34 passed
+     - every case result matched its reference vectors, and the 2^16 case
+       ran at 62.43 butterflies per cycle; the failed check is the final
+       count, which saw the four error events of the remaining fault
+       cases against the five it still expected
+   * - After global routing (``5_1_grt.v``)
+     - not finished
+     - started after the butterfly's global route, still compiling the
+       netlist library when this table was written
 
 Multiplier Lane
 ---------------
