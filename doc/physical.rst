@@ -882,6 +882,8 @@ a load average of about 24.
      - 
 
 The butterfly's routing run had not finished when this table was written.
+Its detailed routing had reached 6.9 GiB, above the 5 GiB planned for one
+layout, after 70 minutes of flow.
 It met setup and hold at both corners after clock tree synthesis, where the
 flow estimates wire parasitics from placement and the clocks are propagated,
 as listed below with the other unfinished run. Hold repair at clock tree
@@ -943,8 +945,9 @@ not have, so it is left out, and the final count of injected faults is
 lowered from five to four.
 
 The runs are listed below. The routed netlist ``5_route.v`` did not exist
-yet, so the netlist after global routing was simulated (``make gls-bfly
-GLS_NET=.../5_1_grt.v``). It holds every cell of the routed design,
+yet, so the netlist after global routing was written from
+``5_1_grt.odb`` with OpenROAD's ``write_verilog`` and simulated
+(``make gls-bfly GLS_NET=.../5_1_grt.v``). It holds every cell of the routed design,
 including the clock tree and the hold buffers, because detailed routing
 adds only wires and, where the antenna rules need them, diodes without
 logic.
@@ -964,9 +967,11 @@ logic.
        count, which saw the four error events of the remaining fault
        cases against the five it still expected
    * - After global routing (``5_1_grt.v``)
-     - not finished
-     - started after the butterfly's global route, still compiling the
-       netlist library when this table was written
+     - 34 of 34 passed
+     - every case result matched its reference vectors, the 2^16 case ran
+       at 62.43 butterflies per cycle as in RTL, and the four injected
+       faults raised exactly four error events; 20 minutes in all, 7 of
+       them simulating
 
 Multiplier Lane
 ---------------
