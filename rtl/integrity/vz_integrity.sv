@@ -56,13 +56,16 @@ module vz_integrity
     logic [63:0]      detail;
   } err_rec_t;
 
-  localparam err_rec_t WatchdogRec = '{
-    cause: 8'(CauseWatchdog),
-    unit: 4'(UnitInteg),
-    step: '0,
-    limb: '0,
-    detail: '0
-  };
+  // the watchdog reports the budget that ran out
+  function automatic err_rec_t watchdog_rec(input logic [TimerW-1:0] budget);
+    return '{
+      cause: 8'(CauseWatchdog),
+      unit: 4'(UnitInteg),
+      step: '0,
+      limb: '0,
+      detail: 64'(budget)
+    };
+  endfunction
 
   function automatic logic [3:0] src_unit(input int unsigned src);
     unit_e unit;
@@ -156,7 +159,7 @@ module vz_integrity
   always_comb begin
     for (int j = 0; j < NumJobs; j++) begin
       new_err[j]   = wdog_expire[j];
-      first_rec[j] = WatchdogRec;
+      first_rec[j] = watchdog_rec(budget_q[j]);
       for (int s = NumErrSrc - 1; s >= 0; s--) begin
         if (hit[s][j]) begin
           new_err[j] = 1'b1;

@@ -342,7 +342,7 @@ module vz_ntt_sum
     err_o.valid  = finish && (mul_err_q || (red_q != ref_q));
     err_o.ctx    = ctx_q;
     err_o.cause  = mul_err_q ? CauseResidue : CauseNttSum;
-    err_o.detail = {red_q, ref_q};
+    err_o.detail = mul_err_q ? {8'(SrcSum), 56'b0} : {red_q, ref_q};
   end
 
   // ===========================================================================

@@ -245,7 +245,7 @@ module tb_vz_integrity;
       if (!new_err[j] && (m[j].st == MRun) && (m[j].budget != 0) &&
           (m[j].timer == m[j].budget)) begin
         new_err[j] = 1'b1;
-        err_rec[j] = '{cause: 8'd14, unit: 4'd9, step: '0, limb: '0, detail: '0};
+        err_rec[j] = '{cause: 8'd14, unit: 4'd9, step: '0, limb: '0, detail: 64'(m[j].budget)};
       end
     end
     last_new_err = new_err;
