@@ -252,6 +252,13 @@ The global registers are listed below.
      - 
      - writes the word at SEED_ADDR, then SEED_ADDR increments
 
+An entry counts in STATUS (IDLE low, jobs in the table) and in the job count
+of its queue's Q_STATUS from the descriptor fetch that takes it until it is
+released, which is after retirement once no unit holds work or transactions
+of it. A quarantined entry therefore keeps IDLE low and counts in both job
+counts and in QUARANTINED until its transactions complete, and its queue
+refuses ring base and size writes until then.
+
 The counters saturate at 2^32-1. A counter and its clear in the same cycle
 give zero. Where hardware sets a W1C bit in the cycle that software clears
 it, the set wins. Software must not write SEED_DATA while SEED_ADDR is at or
@@ -1465,6 +1472,57 @@ block errors belongs to one attempt of one job.
      - CONST_DED
      - basis conversion constant RAM double error
 
+WATCHDOG and DRAIN_TIMEOUT are reported by the integrity unit (UNIT 9) with
+STEP and LIMB zero. The DETAIL of every event is a 64-bit value whose bits
+not named in its layout are zero. The layouts of load, store and queue
+events are given in section Errors of Internal interfaces, those of
+scratchpad scrub, vector, automorphism and basis conversion events in the
+sections on those units, and the others are listed below.
+
+.. list-table:: DETAIL of NTT, integrity, key-stream and constant-block events
+   :header-rows: 1
+
+   * - Unit
+     - Cause
+     - DETAIL
+   * - 5 NTT
+     - MOD_DED
+     - modulus index in bits 5:0
+   * - 5 NTT
+     - SEED_DED
+     - seed-table word address (``256*m + w``) in bits 13:0
+   * - 5 NTT
+     - SPAD_DED, RESIDUE
+     - check in bits 63:56 (1 twiddle generation, 2 scratchpad read,
+       3 first butterfly column, 4 second butterfly column, 5 write, 6
+       multiplier of the sum check), pass in bits 15:13 and 64-word beat
+       within the pass in bits 9:0, the last two zero for check 6
+   * - 5 NTT
+     - NTT_SUM
+     - sum of the evaluation-domain words modulo q in bits 63:32, N times
+       coefficient 0 modulo q in bits 31:0
+   * - 9 integrity
+     - WATCHDOG
+     - budget that ran out (WDOG_BUDGET, or WDOG_DEFAULT when that is
+       zero) in bits 31:0
+   * - 9 integrity
+     - DRAIN_TIMEOUT
+     - cause code of the abort whose transactions were outstanding in bits
+       7:0
+   * - 2 load, key stream
+     - READ_SLVERR, READ_DECERR, LOAD_RANGE, TRAILER, LOAD_CHECKSUM, MOD_DED
+     - as for a LOAD limb, with the key limb's modulus and trailer
+   * - 2 load, constant block
+     - READ_SLVERR, READ_DECERR, TRAILER, LOAD_CHECKSUM, MOD_DED
+     - as for a LOAD limb, with the modulus FIRST_MOD and the block's
+       trailer
+
+The pass of an NTT event counts from 0 for the pass that reads SLOT_IN, and
+the beat is the number of the 64-word read beat within the pass, from 0 to
+N/64-1.
+A DRAIN_TIMEOUT record keeps the cause of the abort in DETAIL because its
+own UNIT, STEP and LIMB replace those of the aborting event.
+
 Abort, fence and retry
 ----------------------
 
@@ -1501,8 +1559,10 @@ Fault records
 
 The fault-record queue holds 32 records. A record is pushed for every job
 that retires FAULT, every queue error and every block error; when the queue
-is full the record is dropped and counted in FAULT_COUNT. Its words are
-listed below.
+is full the record is dropped and counted in FAULT_COUNT, and it sets
+IRQ_STATUS.FAULT like a stored record. A record is dropped when it finds
+the queue full, even if FAULT_POP removes the head in the same cycle. Its
+words are listed below.
 
 .. list-table:: Fault record
    :header-rows: 1
@@ -1545,8 +1605,33 @@ listed below.
 Interrupt
 =========
 
-``irq_o`` is high while any bit of IRQ_STATUS is set together with its bit
-in IRQ_ENABLE. It is registered, so it follows the cause by one cycle.
+``irq_o`` is registered. It is high in cycle t+1 exactly when some bit of
+IRQ_STATUS and the same bit of IRQ_ENABLE are both set in cycle t. A
+hardware cause in cycle c sets its IRQ_STATUS bit at the clock edge that
+ends cycle c, so the bit is set from cycle c+1 and ``irq_o`` rises in cycle
+c+2 if the bit is enabled. An APB write takes effect at the clock edge that
+ends its access phase, so ``irq_o`` follows a write of IRQ_STATUS or
+IRQ_ENABLE two cycles after that access phase. The causes are listed below.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Cycle c of the cause
+   * - CPL[q]
+     - the cycle in which the OKAY of queue q's completion record is taken,
+       the same edge advancing CR_TAIL and DR_HEAD
+   * - FAULT
+     - the cycle in which a fault record enters the record queue or is
+       dropped because the queue is full, one cycle before FAULT_COUNT and
+       FAULT_REC0 to FAULT_REC4 show it
+   * - QSTOP
+     - the cycle in which a queue stop is signalled, the same edge setting
+       Q_STATUS.STOPPED
+
+Because a hardware set wins over a W1C clear at the same edge (section
+`Global registers`_), a cause is never lost to a clear, and ``irq_o`` stays
+high when the bit is enabled.
 
 Ordering
 ========
@@ -1583,7 +1668,9 @@ resource.
    * - completion ring full
      - the queue stops retiring until CR_HEAD moves, other queues go on
    * - CR_HEAD written in the cycle a record is acknowledged
-     - both take effect; fullness is computed from the new values
+     - both take effect at the same edge, CR_HEAD taking the written value
+       and CR_TAIL advancing by one, and fullness in the next cycle is
+       computed from the new values
    * - modulus or seed table written while a job uses the modulus
      - not allowed; results of that job are unspecified
    * - QUEUE_FAILED cleared while a WAIT_PREV job waits
@@ -1809,10 +1896,8 @@ the upper word and word 1 of the trailer in the lower word, both in the
 layout of trailer word 1, for TRAILER, q for LOAD_RANGE and the modulus
 index for MOD_DED. The DETAIL of a store event holds the
 burst address for WINDOW, WRITE_SLVERR and WRITE_DECERR. EXOKAY on B or R is
-taken as SLVERR. The DETAIL of an NTT event
-holds the check source in bits 63:56 and the pass and beat in bits 15:0; for
-NTT_SUM it holds the reduced sum in bits 63:32 and N times coefficient 0 in
-bits 31:0, and for SEED_DED the seed-table address.
+taken as SLVERR. The DETAIL of the other units' events is listed in
+section `Detected errors`_.
 
 The attempt number carried by commands and events is a per-entry counter
 that advances at every attempt start, the first attempt of a new owner
