@@ -2,6 +2,8 @@
 # engine.py : validation, job execution and expected outcomes
 # =============================================================================
 
+import copy
+
 import numpy as np
 
 from . import arith
@@ -24,20 +26,32 @@ CAUSE_UNIT = {
     spec.CAUSE_WRITE_SLVERR:  spec.UNIT_STORE,
     spec.CAUSE_WRITE_DECERR:  spec.UNIT_STORE,
     spec.CAUSE_WINDOW:        spec.UNIT_STORE,
+    spec.CAUSE_WATCHDOG:      spec.UNIT_INTEG,
+    spec.CAUSE_DRAIN_TIMEOUT: spec.UNIT_INTEG,
 }
+
+# causes of the integrity unit, reported with STEP and LIMB zero
+INTEGRITY_CAUSES = (spec.CAUSE_WATCHDOG, spec.CAUSE_DRAIN_TIMEOUT)
 
 
 class Abort(Exception):
     """First uncorrected error of an attempt."""
 
-    def __init__(self, cause, step=None, limb=None, unit=None, final=False, detail=None):
+    def __init__(self, cause, step=None, limb=None, unit=None, final=False, detail=None,
+                 detail_mask=(1 << 64) - 1, reason=None):
         super().__init__(cause)
         self.cause = cause
         self.detail = detail
+        # DETAIL bits the record compare covers
+        self.detail_mask = detail_mask
         self.final = final
         self.step = step
         self.limb = limb
         self.unit = CAUSE_UNIT.get(cause) if unit is None else unit
+        # cause of the abort a drain timeout follows
+        self.reason = reason
+        if cause in INTEGRITY_CAUSES:
+            self.step = self.limb = 0
 
 
 class Outcome:
@@ -274,7 +288,33 @@ class Attempt:
             if forced is None:
                 raise
         if forced is not None:
-            raise forced
+            raise self._forced_detail(forced)
+
+    def _forced_detail(self, forced):
+        """DETAIL of a forced abort, as the Detected errors section lays it out.
+        Of the sum checks only the half that the force leaves intact is known."""
+        abort = copy.copy(forced)
+        if abort.detail is not None:
+            return abort
+        if abort.cause == spec.CAUSE_WATCHDOG:
+            abort.detail = self.hdr.wdog_budget or self.model.wdog_default
+        elif abort.cause == spec.CAUSE_DRAIN_TIMEOUT and abort.reason is not None:
+            abort.detail = abort.reason
+        elif abort.cause in (spec.CAUSE_NTT_SUM, spec.CAUSE_AUT_SUM):
+            step = desc.Step(abort.step, self.hdr.record(abort.step))
+            mod = self.model.moduli[step.first_mod + abort.limb]
+            slot_in, slot_out = step.slots[:2]
+            if abort.cause == spec.CAUSE_NTT_SUM:
+                # N times coefficient 0, read before a forward and written by an inverse
+                slot = slot_in if step.opcode == spec.OP_NTT_FWD else slot_out
+                coefficient = int(self.region[(slot + abort.limb) * self.n])
+                abort.detail = self.n * coefficient % mod.q
+            else:
+                # sum of the words read, modulo 2^32
+                start = (slot_in + abort.limb) * self.n
+                abort.detail = int(self.region[start:start + self.n].sum()) & FULL
+            abort.detail_mask = FULL
+        return abort
 
     def _steps(self):
         job = self.job
@@ -496,6 +536,8 @@ class Model:
         self._store_set = set()
         self.seed_bad = set(case.seed_faults)
         self.invalid_moduli = set()
+        self.wdog_default = dict(case.registers).get(
+            spec.REG_WDOG_DEFAULT, spec.RESET_VALUES[spec.REG_WDOG_DEFAULT])
 
     def seed_ded(self, index):
         """A seed-table double error read: counted, and VALID of the modulus cleared."""
@@ -656,7 +698,8 @@ class Model:
         detail_known = job.check_detail and last is not None and last.detail is not None
         if detail_known:
             detail = last.detail
-            mask[4] = mask[5] = FULL
+            mask[4] = last.detail_mask & FULL
+            mask[5] = last.detail_mask >> 32
         if last is not None:
             cause = last.cause
             unit = last.unit or 0
@@ -671,7 +714,9 @@ class Model:
         record = desc.cpl_words(header.job_tag, index, qid, status, attempts, cause=cause,
                                 unit=unit, step=step, limb=limb, detail=detail)
         if status == spec.ST_FAULT:
-            fmask = [FULL, FULL, FULL, FULL, FULL] if detail_known else [FULL, FULL, FULL, 0, 0]
+            fmask = [FULL, FULL, FULL, 0, 0]
+            if detail_known:
+                fmask[3:] = [last.detail_mask & FULL, last.detail_mask >> 32]
             if last.unit is None:
                 fmask[0] &= ~0x000F_0000
             if last.step is None:

@@ -118,7 +118,7 @@ def build(variant, seed):
     elif variant == "watchdog":
         # a budget of one cycle; the next job must still run
         ntt_job(queue, src, dst, wdog_budget=1)
-        queue.jobs[0].forced_abort = Abort(spec.CAUSE_WATCHDOG, unit=None)
+        queue.jobs[0].forced_abort = Abort(spec.CAUSE_WATCHDOG)
         ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
 
     elif variant == "retry_limit":
@@ -234,9 +234,10 @@ def build(variant, seed):
         case.hold_b(out, 400)
         case.write_error(out, spec.RESP_SLVERR, 1)
         case.hold_b(out + spec.BURST_BYTES, 8000)
-        job.forced_abort = Abort(spec.CAUSE_DRAIN_TIMEOUT, unit=None, final=True)
+        job.forced_abort = Abort(spec.CAUSE_DRAIN_TIMEOUT, final=True,
+                                 reason=spec.CAUSE_WRITE_SLVERR)
         case.idle_wait = 20000
-        case.program = quarantine_program(0, out + spec.BURST_BYTES)
+        case.program = quarantine_program(0, out + spec.BURST_BYTES, alone=True)
 
     elif variant == "b_withheld":
         # the last B of a job never returns in time: watchdog, then drain timeout,
@@ -245,7 +246,7 @@ def build(variant, seed):
         job = ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]), wdog_budget=3000)
         last = job_store_target(case, job) + 4 * n
         case.hold_b(last, 20000)
-        job.forced_abort = Abort(spec.CAUSE_DRAIN_TIMEOUT, unit=None, final=True)
+        job.forced_abort = Abort(spec.CAUSE_DRAIN_TIMEOUT, final=True, reason=spec.CAUSE_WATCHDOG)
         other = case.queue(1, dr_size_log=2, cr_size_log=2)
         for mod in (0, 1, 2):
             ntt_job(other, case.limbs(12, [mod]), case.out_limbs(12, [mod]))
@@ -409,14 +410,19 @@ def job_store_target(case, job):
     return record[3] | (record[4] << 32)
 
 
-def quarantine_program(qid, held):
-    """Host program: the job retires FAULT while its held B keeps the entry quarantined."""
+def quarantine_program(qid, held, alone=False):
+    """Host program: the job retires FAULT while its held B keeps the entry
+    quarantined. With the job alone in the block, the entry also keeps IDLE low
+    and counts in STATUS and in its queue's Q_STATUS."""
 
     def program(script, case, out):
         emit.setup(script, case)
         emit.doorbells(script, case)
         script.add("cpl")
         script.rd(spec.REG_STATUS, 1 << 16, 0x1F0000)
+        if alone:
+            script.rd(spec.REG_STATUS, spec.STATUS_CLEAR_DONE | 1 << 8 | 1 << 16, 0x1F3F03)
+            script.rd(spec.queue_reg(qid, spec.Q_STATUS), 1 << 16, 0x1FFF01)
         script.add("bheld", held)
         emit.finish(script, case, out)
 

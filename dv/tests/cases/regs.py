@@ -248,6 +248,27 @@ def overflow_program(script, case, out):
     emit.finish(script, case, out)
 
 
+def overflow_irq_program(script, case, out):
+    """The first 32 records fill the queue and FAULT is cleared; the records of
+    the last two jobs are dropped and set FAULT again."""
+    emit.setup(script, case)
+    queue = case.queues[2]
+    tail = spec.queue_reg(2, spec.Q_DR_TAIL)
+    cr_tail = spec.queue_reg(2, spec.Q_CR_TAIL)
+    script.wr(tail, spec.FAULT_QUEUE_SIZE)
+    script.poll(cr_tail, spec.FAULT_QUEUE_SIZE, 0xFFFF)
+    script.add("idle", 500)
+    script.rd(spec.REG_FAULT_COUNT, spec.FAULT_QUEUE_SIZE)
+    script.wr(spec.REG_IRQ_STATUS, spec.IRQ_FAULT)
+    script.rd(spec.REG_IRQ_STATUS, 0, spec.IRQ_FAULT)
+    script.wr(tail, queue.tail)
+    script.poll(cr_tail, queue.tail, 0xFFFF)
+    script.add("idle", 500)
+    script.rd(spec.REG_FAULT_COUNT, spec.FAULT_QUEUE_SIZE | out.faults_dropped << 16)
+    script.rd(spec.REG_IRQ_STATUS, spec.IRQ_FAULT, spec.IRQ_FAULT)
+    emit.finish(script, case, out)
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -318,7 +339,7 @@ def build(variant, seed):
         ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
         case.program = irq_program(spec.IRQ_QSTOP, 0)
 
-    elif variant == "fault_overflow":
+    elif variant in ("fault_overflow", "fault_overflow_irq"):
         # 34 jobs that fault on their first LOAD burst, RETRY_LIMIT 0
         case.retry_limit = 0
         case.write_retry_limit = True
@@ -328,7 +349,7 @@ def build(variant, seed):
         for _ in range(spec.FAULT_QUEUE_SIZE + 2):
             job = queue.job(log_n=12, region_slots=1, window=(0, 0))
             job.load(src, slot=0, extent=(src.addr + spec.BURST_BYTES, src.kib - 1))
-        case.program = overflow_program
+        case.program = overflow_program if variant == "fault_overflow" else overflow_irq_program
 
     else:
         raise ValueError("unknown variant %s" % variant)
