@@ -463,6 +463,9 @@ module tb_vz_cmd;
     check((cr_tail[q] - cr_head[q]) < cr_size[q], $sformatf("q%0d completion ring not full", q));
   endfunction
 
+  // holds every completion response back while set
+  bit cpl_hold = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_req_ready <= 1'b0;
@@ -493,7 +496,7 @@ module tb_vz_cmd;
       for (int i = 0; i < cpl_pend.size(); i++) begin
         if (cpl_pend[i].wait_cycles > 0) cpl_pend[i].wait_cycles--;
       end
-      if (cpl_pend.size() > 0 && cpl_pend[0].wait_cycles == 0) begin
+      if (!cpl_hold && cpl_pend.size() > 0 && cpl_pend[0].wait_cycles == 0) begin
         cpl_rsp.valid <= 1'b1;
         cpl_rsp.queue <= QueueW'(cpl_pend[0].queue);
         cpl_rsp.ok    <= cpl_pend[0].ok;
@@ -564,6 +567,9 @@ module tb_vz_cmd;
   endfunction
 
   always @(posedge clk) frec_pushes_q <= frec_pushes;
+
+  // a record push with no record, to place the cause in a chosen cycle
+  logic fault_push_force = 1'b0;
 
   function automatic bit overlaps(input int a, input int an, input int b, input int bn);
     return (a < b + bn) && (b < a + an);
@@ -780,7 +786,7 @@ module tb_vz_cmd;
     integ_status.fault_count    = 6'(frec.size());
     integ_status.fault_overflow = 16'(frec_drop);
     integ_status.fault_head     = (frec.size() > 0) ? frec[0] : '0;
-    integ_status.fault_push     = (frec_pushes != frec_pushes_q);
+    integ_status.fault_push     = (frec_pushes != frec_pushes_q) || fault_push_force;
   end
 
   // ===========================================================================
@@ -1745,6 +1751,90 @@ module tb_vz_cmd;
     wait_idle("completion ring");
   endtask
 
+  // interrupt timing, W1C against a set, CR_HEAD against an acknowledgement
+  task automatic test_irq_cycles();
+    dwords_t     w;
+    logic [31:0] d;
+    int          t0;
+    $display("-- interrupt and register cycles");
+    wr(RegIrqStatus, 32'hFFFF_FFFF);
+    wr(RegIrqEnable, 32'h1 << 16);
+
+    // cause in cycle c: IRQ_STATUS from c+1, irq_o from c+2
+    @(posedge clk);
+    fault_push_force <= 1'b1;
+    @(posedge clk);
+    fault_push_force <= 1'b0;
+    #1;
+    check(!irq, "irq_o low in the cycle after the cause");
+    @(posedge clk);
+    #1;
+    check(irq, "irq_o high two cycles after the cause");
+
+    // a clear at the edge that sets the bit leaves it set
+    fork
+      wr(RegIrqStatus, 32'h1 << 16);
+      begin
+        repeat (2) @(posedge clk);
+        fault_push_force <= 1'b1;
+        @(posedge clk);
+        fault_push_force <= 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk);
+    #1;
+    check(irq, "irq_o stays high when the clear meets a set");
+    rd(RegIrqStatus, d);
+    check(d[16], "IRQ_STATUS.FAULT kept when the clear meets a set");
+
+    // a plain clear: irq_o falls two cycles after the access phase
+    wr(RegIrqStatus, 32'h1 << 16);
+    #1;
+    check(irq, "irq_o high in the cycle after the clearing access");
+    @(posedge clk);
+    #1;
+    check(!irq, "irq_o low two cycles after the clearing access");
+    wr(RegIrqEnable, 32'h0);
+
+    // CR_HEAD written at the edge that takes an acknowledgement
+    queue_setup(2, 4, 1);
+    auto_cr[2] = 1'b0;
+    std_job(w, 32'hB200, 12, 1, 4, 1'b0);
+    put_desc(2, w, exp_ok(w[0], 0));
+    doorbell(2);
+    t0 = cycle;
+    while (cr_tail[2] < 1 && cycle - t0 < 50000) @(posedge clk);
+    cpl_hold = 1'b1;
+    for (int n = 1; n < 3; n++) begin
+      std_job(w, 32'hB200 + 32'(n), 12, 1, 4, 1'b0);
+      put_desc(2, w, exp_ok(w[0], 0));
+    end
+    doorbell(2);
+    t0 = cycle;
+    while (!(cpl_pend.size() == 1 && cpl_pend[0].wait_cycles == 0) && cycle - t0 < 50000) begin
+      @(posedge clk);
+    end
+    check(cpl_pend.size() == 1, "second record waits for its response");
+    cr_head[2] = 1;
+    fork
+      wr(qreg(2, QCrHead), 32'h1);
+      begin
+        // the response is driven at the access edge and taken at the next one
+        @(posedge clk);
+        cpl_hold <= 1'b0;
+      end
+    join
+    rd_check(qreg(2, QCrHead), 32'h1, "CR_HEAD written at the acknowledgement");
+    rd_check(qreg(2, QCrTail), 32'h2, "CR_TAIL advanced at the acknowledgement");
+    t0 = cycle;
+    while (cr_tail[2] < 3 && cycle - t0 < 20000) @(posedge clk);
+    check(cr_tail[2] == 3, "third record written once the new CR_HEAD leaves room");
+    cpl_hold = 1'b0;
+    auto_cr[2] = 1'b1;
+    service();
+    wait_idle("interrupt and register cycles");
+  endtask
+
   // a queue holding entries leaves one for every queue holding none
   task automatic test_reservation();
     dwords_t     w;
@@ -2120,6 +2210,7 @@ module tb_vz_cmd;
     test_wait_prev();
     test_full_table();
     test_cpl_ring();
+    test_irq_cycles();
     test_reservation();
     test_cpl_errors();
     test_desc_errors();
