@@ -108,6 +108,9 @@ The global registers and their fields are listed below.
    * - STATUS[21:16] QUARANTINED
      - Global registers
      - errors:drain_timeout, lifecycle:lc3_late_slverr
+   * - A quarantined entry keeps IDLE low and counts in STATUS and Q_STATUS
+     - Global registers
+     - errors:drain_timeout (STATUS and Q_STATUS read while quarantined)
    * - RETRY_LIMIT, RW, 2: job retries
      - Global registers
      - errors:retry_limit, errors:lc2_write_retry, errors:attempts_saturate
@@ -135,6 +138,9 @@ The global registers and their fields are listed below.
    * - IRQ_STATUS.FAULT
      - Global registers
      - regs:irq_fault, every FAULT case (final read)
+   * - IRQ_STATUS.FAULT set by a dropped record
+     - Fault records
+     - regs:fault_overflow_irq
    * - IRQ_STATUS.QSTOP
      - Global registers
      - regs:irq_qstop, errors:desc_decerr_stop, errors:cpl_write_stop
@@ -147,9 +153,9 @@ The global registers and their fields are listed below.
    * - irq_o high while an enabled IRQ_STATUS bit is set, low when masked
      - Interrupt
      - queues:multi (CPL), regs:irq_fault (FAULT), regs:irq_qstop (QSTOP), every case with interrupts (low at the end)
-   * - irq_o follows its cause by one cycle
+   * - irq_o two cycles after its cause and after a write of IRQ_STATUS
      - Interrupt
-     - none (the testbench allows a few cycles)
+     - test-cmd (interrupt and register cycles)
    * - QUEUE_FAILED, W1C, set by a retirement other than OK
      - Global registers
      - regs:clear_bits, queues:dependency_chain
@@ -171,9 +177,9 @@ The global registers and their fields are listed below.
    * - Counter increment and clear in one cycle give zero
      - Global registers
      - test-integrity (counters and clears)
-   * - W1C set and clear in one cycle: set wins
-     - Global registers
-     - none
+   * - W1C set and clear in one cycle: set wins, irq_o stays high
+     - Global registers, Interrupt
+     - test-cmd (interrupt and register cycles)
    * - FAULT_COUNT[5:0] records held
      - Global registers
      - every FAULT case (faults popped by count)
@@ -337,9 +343,21 @@ listed below.
    * - DETAIL of store events (burst address)
      - Completion record, Errors
      - errors:detail_window, errors:detail_bresp_decerr_persist, errors:detail_bresp_slverr
-   * - DETAIL of NTT, vector, automorphism, conversion, watchdog and drain events
-     - Completion record, Errors
-     - none at the top level (the model masks DETAIL)
+   * - DETAIL of WATCHDOG (budget) and DRAIN_TIMEOUT (cause of the abort)
+     - Detected errors
+     - errors:detail_watchdog, errors:detail_drain_timeout, errors:detail_b_withheld
+   * - DETAIL of NTT_SUM (N times coefficient 0) and AUT_SUM (sum of the words read)
+     - Detected errors, Automorphism
+     - errors:detail_ntt_sum, errors:detail_aut_sum (the half changed by the force is not compared)
+   * - DETAIL of NTT, vector, automorphism and conversion SPAD_DED, RESIDUE, SEED_DED, MOD_DED and CONST_DED events
+     - Detected errors, unit sections
+     - none at the top level (the model does not predict which beat or row is checked first)
+   * - DETAIL of key-stream and constant-block events
+     - Detected errors
+     - none at the top level (the model masks DETAIL of these cases)
+   * - UNIT 9, STEP and LIMB zero for WATCHDOG and DRAIN_TIMEOUT
+     - Detected errors
+     - errors:watchdog, errors:drain_timeout, errors:b_withheld, regs:wdog_default
    * - Queue error record: QUEUE, CAUSE, descriptor ring index as DETAIL
      - Validation
      - errors:detail_desc_decerr_stop, errors:detail_desc_checksum_stop
@@ -441,7 +459,7 @@ admission, retirement and abort are listed below.
      - queues:ring_full, queues:ring_full_others
    * - CR_HEAD written in the cycle a record is acknowledged
      - Ordering
-     - none
+     - test-cmd (interrupt and register cycles)
    * - DR_TAIL written while the queue runs
      - Ordering
      - queues:multi, stress:ring_wrap
@@ -499,9 +517,11 @@ Runs
 
 The cases below were added for items that had no check. Each was run on the
 top-level testbench with its seed from the top-level case list, and
-``make test-regs`` and ``make model-selftest`` were run beside them. The
-complete top-level suite and the unit testbenches were not run for this
-page.
+``make test-regs`` and ``make model-selftest`` were run beside them. With
+the DETAIL, interrupt and quarantine rows, every errors, regs, ecc, abort
+and lifecycle case of the list and ``make test-cmd``, ``make
+test-integrity`` and ``make test-ntt`` were run as well. The rest of the
+top-level suite and the other unit testbenches were not run for this page.
 
 .. list-table:: Added cases
    :header-rows: 1
@@ -610,4 +630,32 @@ page.
    * - ecc:detail_scrub_double
      - 810
      - every field of a SCRUB_DED record
+     - pass
+   * - errors:detail_watchdog
+     - 458
+     - DETAIL of WATCHDOG, UNIT 9
+     - pass
+   * - errors:detail_drain_timeout
+     - 459
+     - DETAIL of DRAIN_TIMEOUT after a B error
+     - pass
+   * - errors:detail_b_withheld
+     - 460
+     - DETAIL of DRAIN_TIMEOUT after a watchdog
+     - pass
+   * - errors:detail_ntt_sum
+     - 461
+     - DETAIL of NTT_SUM, N times coefficient 0
+     - pass
+   * - errors:detail_aut_sum
+     - 462
+     - DETAIL of AUT_SUM, sum of the words read
+     - pass
+   * - errors:drain_timeout (extended)
+     - 426
+     - STATUS and Q_STATUS job counts while quarantined
+     - pass
+   * - regs:fault_overflow_irq
+     - 619
+     - IRQ_STATUS.FAULT set by dropped records
      - pass

@@ -1104,6 +1104,22 @@ module tb_vz_cmd;
     wr(qreg(q, QDrTail), 32'(dr_tail[q] & 'hFFFF));
   endtask
 
+  // standard jobs with consecutive tags, then the doorbell
+  task automatic submit_std(input int q, input logic [31:0] tag, input int count);
+    dwords_t w;
+    for (int n = 0; n < count; n++) begin
+      std_job(w, tag + 32'(n), 12, 1, 4, 1'b0);
+      put_desc(q, w, exp_ok(w[0], 0));
+    end
+    doorbell(q);
+  endtask
+
+  task automatic wait_cr_tail(input int q, input int count, input int limit);
+    int t0;
+    t0 = cycle;
+    while (cr_tail[q] < count && cycle - t0 < limit) @(posedge clk);
+  endtask
+
   function automatic logic [47:0] desc_addr(input int q, input int ring);
     return dr_base[q] + 48'(1024 * (ring % dr_size[q]));
   endfunction
@@ -1702,20 +1718,14 @@ module tb_vz_cmd;
 
   // a small completion ring that wraps, and is held full
   task automatic test_cpl_ring();
-    dwords_t     w;
     logic [31:0] d;
     int          t0;
     $display("-- completion ring wrap and full");
     queue_setup(1, 4, 1);
     queue_setup(6, 4, 4);
     auto_cr[1] = 1'b0;
-    for (int n = 0; n < 6; n++) begin
-      std_job(w, 32'hC100 + 32'(n), 12, 1, 4, 1'b0);
-      put_desc(1, w, exp_ok(w[0], 0));
-    end
-    doorbell(1);
-    t0 = cycle;
-    while (cr_tail[1] < 2 && cycle - t0 < 50000) @(posedge clk);
+    submit_std(1, 32'hC100, 6);
+    wait_cr_tail(1, 2, 50000);
     repeat (3000) @(posedge clk);
     check(cr_tail[1] == 2, "completion ring of two entries full after two records");
     rd_check(qreg(1, QCrTail), 32'h2, "CR_TAIL at ring size");
@@ -1723,11 +1733,7 @@ module tb_vz_cmd;
     check(d[20:16] == 5'd4, $sformatf("completed jobs held in the table: %0d", d[20:16]));
 
     // the other queue keeps completing
-    for (int n = 0; n < 4; n++) begin
-      std_job(w, 32'hC600 + 32'(n), 12, 1, 4, 1'b0);
-      put_desc(6, w, exp_ok(w[0], 0));
-    end
-    doorbell(6);
+    submit_std(6, 32'hC600, 4);
     t0 = cycle;
     while (exp_q[6].size() != 0 && cycle - t0 < 50000) @(posedge clk);
     check(exp_q[6].size() == 0, "queue 6 completes while queue 1 is full");
@@ -1736,8 +1742,7 @@ module tb_vz_cmd;
     for (int k = 0; k < 4; k++) begin
       cr_head[1]++;
       wr(qreg(1, QCrHead), 32'(cr_head[1]));
-      t0 = cycle;
-      while (cr_tail[1] < 3 + k && cycle - t0 < 20000) @(posedge clk);
+      wait_cr_tail(1, 3 + k, 20000);
       repeat (200) @(posedge clk);
       check(cr_tail[1] == 3 + k, $sformatf("one record per freed entry (%0d)", cr_tail[1]));
     end
@@ -1753,7 +1758,6 @@ module tb_vz_cmd;
 
   // interrupt timing, W1C against a set, CR_HEAD against an acknowledgement
   task automatic test_irq_cycles();
-    dwords_t     w;
     logic [31:0] d;
     int          t0;
     $display("-- interrupt and register cycles");
@@ -1799,17 +1803,10 @@ module tb_vz_cmd;
     // CR_HEAD written at the edge that takes an acknowledgement
     queue_setup(2, 4, 1);
     auto_cr[2] = 1'b0;
-    std_job(w, 32'hB200, 12, 1, 4, 1'b0);
-    put_desc(2, w, exp_ok(w[0], 0));
-    doorbell(2);
-    t0 = cycle;
-    while (cr_tail[2] < 1 && cycle - t0 < 50000) @(posedge clk);
+    submit_std(2, 32'hB200, 1);
+    wait_cr_tail(2, 1, 50000);
     cpl_hold = 1'b1;
-    for (int n = 1; n < 3; n++) begin
-      std_job(w, 32'hB200 + 32'(n), 12, 1, 4, 1'b0);
-      put_desc(2, w, exp_ok(w[0], 0));
-    end
-    doorbell(2);
+    submit_std(2, 32'hB201, 2);
     t0 = cycle;
     while (!(cpl_pend.size() == 1 && cpl_pend[0].wait_cycles == 0) && cycle - t0 < 50000) begin
       @(posedge clk);
@@ -1826,8 +1823,7 @@ module tb_vz_cmd;
     join
     rd_check(qreg(2, QCrHead), 32'h1, "CR_HEAD written at the acknowledgement");
     rd_check(qreg(2, QCrTail), 32'h2, "CR_TAIL advanced at the acknowledgement");
-    t0 = cycle;
-    while (cr_tail[2] < 3 && cycle - t0 < 20000) @(posedge clk);
+    wait_cr_tail(2, 3, 20000);
     check(cr_tail[2] == 3, "third record written once the new CR_HEAD leaves room");
     cpl_hold = 1'b0;
     auto_cr[2] = 1'b1;
