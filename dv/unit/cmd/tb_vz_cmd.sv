@@ -463,6 +463,9 @@ module tb_vz_cmd;
     check((cr_tail[q] - cr_head[q]) < cr_size[q], $sformatf("q%0d completion ring not full", q));
   endfunction
 
+  // holds every completion response back while set
+  bit cpl_hold = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_req_ready <= 1'b0;
@@ -493,7 +496,7 @@ module tb_vz_cmd;
       for (int i = 0; i < cpl_pend.size(); i++) begin
         if (cpl_pend[i].wait_cycles > 0) cpl_pend[i].wait_cycles--;
       end
-      if (cpl_pend.size() > 0 && cpl_pend[0].wait_cycles == 0) begin
+      if (!cpl_hold && cpl_pend.size() > 0 && cpl_pend[0].wait_cycles == 0) begin
         cpl_rsp.valid <= 1'b1;
         cpl_rsp.queue <= QueueW'(cpl_pend[0].queue);
         cpl_rsp.ok    <= cpl_pend[0].ok;
@@ -564,6 +567,9 @@ module tb_vz_cmd;
   endfunction
 
   always @(posedge clk) frec_pushes_q <= frec_pushes;
+
+  // a record push with no record, to place the cause in a chosen cycle
+  logic fault_push_force = 1'b0;
 
   function automatic bit overlaps(input int a, input int an, input int b, input int bn);
     return (a < b + bn) && (b < a + an);
@@ -780,7 +786,7 @@ module tb_vz_cmd;
     integ_status.fault_count    = 6'(frec.size());
     integ_status.fault_overflow = 16'(frec_drop);
     integ_status.fault_head     = (frec.size() > 0) ? frec[0] : '0;
-    integ_status.fault_push     = (frec_pushes != frec_pushes_q);
+    integ_status.fault_push     = (frec_pushes != frec_pushes_q) || fault_push_force;
   end
 
   // ===========================================================================
@@ -1096,6 +1102,22 @@ module tb_vz_cmd;
 
   task automatic doorbell(input int q);
     wr(qreg(q, QDrTail), 32'(dr_tail[q] & 'hFFFF));
+  endtask
+
+  // standard jobs with consecutive tags, then the doorbell
+  task automatic submit_std(input int q, input logic [31:0] tag, input int count);
+    dwords_t w;
+    for (int n = 0; n < count; n++) begin
+      std_job(w, tag + 32'(n), 12, 1, 4, 1'b0);
+      put_desc(q, w, exp_ok(w[0], 0));
+    end
+    doorbell(q);
+  endtask
+
+  task automatic wait_cr_tail(input int q, input int count, input int limit);
+    int t0;
+    t0 = cycle;
+    while (cr_tail[q] < count && cycle - t0 < limit) @(posedge clk);
   endtask
 
   function automatic logic [47:0] desc_addr(input int q, input int ring);
@@ -1696,20 +1718,14 @@ module tb_vz_cmd;
 
   // a small completion ring that wraps, and is held full
   task automatic test_cpl_ring();
-    dwords_t     w;
     logic [31:0] d;
     int          t0;
     $display("-- completion ring wrap and full");
     queue_setup(1, 4, 1);
     queue_setup(6, 4, 4);
     auto_cr[1] = 1'b0;
-    for (int n = 0; n < 6; n++) begin
-      std_job(w, 32'hC100 + 32'(n), 12, 1, 4, 1'b0);
-      put_desc(1, w, exp_ok(w[0], 0));
-    end
-    doorbell(1);
-    t0 = cycle;
-    while (cr_tail[1] < 2 && cycle - t0 < 50000) @(posedge clk);
+    submit_std(1, 32'hC100, 6);
+    wait_cr_tail(1, 2, 50000);
     repeat (3000) @(posedge clk);
     check(cr_tail[1] == 2, "completion ring of two entries full after two records");
     rd_check(qreg(1, QCrTail), 32'h2, "CR_TAIL at ring size");
@@ -1717,11 +1733,7 @@ module tb_vz_cmd;
     check(d[20:16] == 5'd4, $sformatf("completed jobs held in the table: %0d", d[20:16]));
 
     // the other queue keeps completing
-    for (int n = 0; n < 4; n++) begin
-      std_job(w, 32'hC600 + 32'(n), 12, 1, 4, 1'b0);
-      put_desc(6, w, exp_ok(w[0], 0));
-    end
-    doorbell(6);
+    submit_std(6, 32'hC600, 4);
     t0 = cycle;
     while (exp_q[6].size() != 0 && cycle - t0 < 50000) @(posedge clk);
     check(exp_q[6].size() == 0, "queue 6 completes while queue 1 is full");
@@ -1730,8 +1742,7 @@ module tb_vz_cmd;
     for (int k = 0; k < 4; k++) begin
       cr_head[1]++;
       wr(qreg(1, QCrHead), 32'(cr_head[1]));
-      t0 = cycle;
-      while (cr_tail[1] < 3 + k && cycle - t0 < 20000) @(posedge clk);
+      wait_cr_tail(1, 3 + k, 20000);
       repeat (200) @(posedge clk);
       check(cr_tail[1] == 3 + k, $sformatf("one record per freed entry (%0d)", cr_tail[1]));
     end
@@ -1743,6 +1754,81 @@ module tb_vz_cmd;
     auto_cr[1] = 1'b1;
     service();
     wait_idle("completion ring");
+  endtask
+
+  // interrupt timing, W1C against a set, CR_HEAD against an acknowledgement
+  task automatic test_irq_cycles();
+    logic [31:0] d;
+    int          t0;
+    $display("-- interrupt and register cycles");
+    wr(RegIrqStatus, 32'hFFFF_FFFF);
+    wr(RegIrqEnable, 32'h1 << 16);
+
+    // cause in cycle c: IRQ_STATUS from c+1, irq_o from c+2
+    @(posedge clk);
+    fault_push_force <= 1'b1;
+    @(posedge clk);
+    fault_push_force <= 1'b0;
+    #1;
+    check(!irq, "irq_o low in the cycle after the cause");
+    @(posedge clk);
+    #1;
+    check(irq, "irq_o high two cycles after the cause");
+
+    // a clear at the edge that sets the bit leaves it set
+    fork
+      wr(RegIrqStatus, 32'h1 << 16);
+      begin
+        repeat (2) @(posedge clk);
+        fault_push_force <= 1'b1;
+        @(posedge clk);
+        fault_push_force <= 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk);
+    #1;
+    check(irq, "irq_o stays high when the clear meets a set");
+    rd(RegIrqStatus, d);
+    check(d[16], "IRQ_STATUS.FAULT kept when the clear meets a set");
+
+    // a plain clear: irq_o falls two cycles after the access phase
+    wr(RegIrqStatus, 32'h1 << 16);
+    #1;
+    check(irq, "irq_o high in the cycle after the clearing access");
+    @(posedge clk);
+    #1;
+    check(!irq, "irq_o low two cycles after the clearing access");
+    wr(RegIrqEnable, 32'h0);
+
+    // CR_HEAD written at the edge that takes an acknowledgement
+    queue_setup(2, 4, 1);
+    auto_cr[2] = 1'b0;
+    submit_std(2, 32'hB200, 1);
+    wait_cr_tail(2, 1, 50000);
+    cpl_hold = 1'b1;
+    submit_std(2, 32'hB201, 2);
+    t0 = cycle;
+    while (!(cpl_pend.size() == 1 && cpl_pend[0].wait_cycles == 0) && cycle - t0 < 50000) begin
+      @(posedge clk);
+    end
+    check(cpl_pend.size() == 1, "second record waits for its response");
+    cr_head[2] = 1;
+    fork
+      wr(qreg(2, QCrHead), 32'h1);
+      begin
+        // the response is driven at the access edge and taken at the next one
+        @(posedge clk);
+        cpl_hold <= 1'b0;
+      end
+    join
+    rd_check(qreg(2, QCrHead), 32'h1, "CR_HEAD written at the acknowledgement");
+    rd_check(qreg(2, QCrTail), 32'h2, "CR_TAIL advanced at the acknowledgement");
+    wait_cr_tail(2, 3, 20000);
+    check(cr_tail[2] == 3, "third record written once the new CR_HEAD leaves room");
+    cpl_hold = 1'b0;
+    auto_cr[2] = 1'b1;
+    service();
+    wait_idle("interrupt and register cycles");
   endtask
 
   // a queue holding entries leaves one for every queue holding none
@@ -2120,6 +2206,7 @@ module tb_vz_cmd;
     test_wait_prev();
     test_full_table();
     test_cpl_ring();
+    test_irq_cycles();
     test_reservation();
     test_cpl_errors();
     test_desc_errors();
