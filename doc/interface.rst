@@ -899,8 +899,9 @@ free; it only ever affects the job's own region.
 A job completes when all its steps have finished, all its writes have been
 acknowledged, and no uncorrected error was detected in the attempt. Its
 region is freed at completion. Jobs retire in ring order within each queue:
-the completion record is written, CR_TAIL advances when the write is
-acknowledged with OKAY, then DR_HEAD advances and IRQ_STATUS.CPL[q] is set.
+the completion record is written, and when the write is acknowledged with
+OKAY, CR_TAIL and DR_HEAD advance at the same clock edge and IRQ_STATUS.CPL[q]
+is set from the next cycle.
 A queue whose completion ring is full (CR_TAIL - CR_HEAD = 2^CR_SIZE_LOG)
 stops retiring until software advances CR_HEAD; its jobs still run and
 complete. A completion write answered with SLVERR or DECERR is written again,
