@@ -70,48 +70,112 @@ module vz_load_spadwr
   end
 
   // ===========================================================================
+  // Class heads
+  // ===========================================================================
+
+  // The oldest beat of every class in every port, and the age order of those
+  // heads, depend only on the skid buffers and are formed beside the choice.
+  logic [AxiPorts-1:0][SkidDepth-1:0][NumClass-1:0] entry_class;
+  logic [AxiPorts-1:0][NumClass-1:0][SkidDepth-1:0] head;
+  logic [AxiPorts-1:0][NumClass-1:0]                has_head;
+  logic [AxiPorts-1:0][NumClass-1:0][NumClass-1:0]  head_older;
+
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      for (int unsigned e = 0; e < SkidDepth; e++) begin
+        entry_class[p][e] = skid_valid_i[p][e] ? class_of(skid_beat_i[p][e].desc, skid_beat_i[p][e].group) : '0;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_heads
+    logic [NumClass-1:0][SkidDepth-1:0] ahead_of;
+
+    always_comb begin
+      for (int unsigned c = 0; c < NumClass; c++) begin
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          head[p][c][e] = entry_class[p][e][c];
+          for (int unsigned o = 0; o < SkidDepth; o++) begin
+            if (entry_class[p][o][c] && skid_older_i[p][o][e]) begin
+              head[p][c][e] = 1'b0;
+            end
+          end
+        end
+        has_head[p][c] = (head[p][c] != '0);
+      end
+    end
+
+    // entries that the head of class c is older than
+    always_comb begin
+      for (int unsigned c = 0; c < NumClass; c++) begin
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          ahead_of[c][e] = 1'b0;
+          for (int unsigned o = 0; o < SkidDepth; o++) begin
+            ahead_of[c][e] = ahead_of[c][e] | (head[p][c][o] && skid_older_i[p][o][e]);
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned c = 0; c < NumClass; c++) begin
+        for (int unsigned d = 0; d < NumClass; d++) begin
+          head_older[p][c][d] = ((ahead_of[c] & head[p][d]) != '0);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Beat choice
   // ===========================================================================
 
   // The ports are visited in rotating order. Each takes its oldest beat for a
   // class still open, then its oldest beat for another open class, so every
-  // group and the descriptor port get at most one beat per cycle.
-  logic [PortW-1:0]                                      rr_q;
-  logic [AxiPorts-1:0][PortTakes-1:0][SkidDepth-1:0]     sel;
-  logic [AxiPorts-1:0][PortTakes-1:0]                    pick_valid;
-  load_beat_t [AxiPorts-1:0][PortTakes-1:0]              pick;
-  logic [AxiPorts-1:0][PortTakes-1:0][NumClass-1:0]      pick_class;
+  // group and the descriptor port get at most one beat per cycle. A port's
+  // two takes are the open heads with no older open head and with exactly
+  // one, and only the open classes pass from port to port. The chain is
+  // formed for every starting port and the register picks one at the end.
+  logic [PortW-1:0]                                                rr_q;
+  logic [AxiPorts-1:0]                                             rr_first;
+  logic [AxiPorts-1:0][AxiPorts-1:0][PortTakes-1:0][NumClass-1:0] chain_class;
+  logic [AxiPorts-1:0][PortTakes-1:0][SkidDepth-1:0]               sel;
+  load_beat_t [AxiPorts-1:0][PortTakes-1:0]                        pick;
+  logic [AxiPorts-1:0][PortTakes-1:0][NumClass-1:0]                pick_class;
 
   always_comb begin
-    logic [PortW-1:0]     p;
-    logic [NumClass-1:0]  open;
-    logic [SkidDepth-1:0] elig;
-    logic [SkidDepth-1:0] oldest;
-    logic [SkidDepth-1:0] taken;
-    open = {1'b1, want};
-    sel  = '0;
-    for (int unsigned i = 0; i < AxiPorts; i++) begin
-      p     = rr_q + PortW'(i);
-      taken = '0;
-      for (int unsigned k = 0; k < PortTakes; k++) begin
-        for (int unsigned e = 0; e < SkidDepth; e++) begin
-          elig[e] = skid_valid_i[p][e] && !taken[e] && ((class_of(skid_beat_i[p][e].desc, skid_beat_i[p][e].group) & open) != '0);
-        end
-        for (int unsigned e = 0; e < SkidDepth; e++) begin
-          oldest[e] = elig[e];
-          for (int unsigned o = 0; o < SkidDepth; o++) begin
-            if (elig[o] && skid_older_i[p][o][e]) begin
-              oldest[e] = 1'b0;
+    for (int unsigned s = 0; s < AxiPorts; s++) begin
+      rr_first[s] = (rr_q == PortW'(s));
+    end
+  end
+
+  for (genvar s = 0; s < AxiPorts; s++) begin : gen_chain
+    always_comb begin
+      logic [NumClass-1:0] open;
+      logic [NumClass-1:0] ready;
+      logic [NumClass-1:0] ahead;
+      logic                none_ahead;
+      logic                many_ahead;
+      int unsigned         p;
+      open = {1'b1, want};
+      for (int unsigned i = 0; i < AxiPorts; i++) begin
+        p     = (s + i) % AxiPorts;
+        ready = has_head[p] & open;
+        for (int unsigned c = 0; c < NumClass; c++) begin
+          for (int unsigned d = 0; d < NumClass; d++) begin
+            ahead[d] = ready[d] && head_older[p][d][c];
+          end
+          none_ahead = (ahead == '0);
+          many_ahead = 1'b0;
+          for (int unsigned d = 0; d < NumClass; d++) begin
+            for (int unsigned d2 = d + 1; d2 < NumClass; d2++) begin
+              many_ahead = many_ahead | (ahead[d] && ahead[d2]);
             end
           end
+          chain_class[s][p][0][c] = ready[c] && none_ahead;
+          chain_class[s][p][1][c] = ready[c] && !none_ahead && !many_ahead;
         end
-        sel[p][k] = oldest;
-        taken |= oldest;
-        for (int unsigned e = 0; e < SkidDepth; e++) begin
-          if (oldest[e]) begin
-            open &= ~class_of(skid_beat_i[p][e].desc, skid_beat_i[p][e].group);
-          end
-        end
+        open = open & ~chain_class[s][p][0] & ~chain_class[s][p][1];
       end
     end
   end
@@ -120,12 +184,18 @@ module vz_load_spadwr
   always_comb begin
     for (int unsigned p = 0; p < AxiPorts; p++) begin
       for (int unsigned k = 0; k < PortTakes; k++) begin
-        pick_valid[p][k] = (sel[p][k] != '0);
-        pick[p][k]       = '0;
+        pick_class[p][k] = '0;
+        for (int unsigned s = 0; s < AxiPorts; s++) begin
+          pick_class[p][k] = pick_class[p][k] | ({NumClass{rr_first[s]}} & chain_class[s][p][k]);
+        end
+        sel[p][k] = '0;
+        for (int unsigned c = 0; c < NumClass; c++) begin
+          sel[p][k] = sel[p][k] | ({SkidDepth{pick_class[p][k][c]}} & head[p][c]);
+        end
+        pick[p][k] = '0;
         for (int unsigned e = 0; e < SkidDepth; e++) begin
           pick[p][k] = pick[p][k] | ({$bits(load_beat_t){sel[p][k][e]}} & skid_beat_i[p][e]);
         end
-        pick_class[p][k] = pick_valid[p][k] ? class_of(pick[p][k].desc, pick[p][k].group) : '0;
       end
       skid_take_o[p] = sel[p][0] | sel[p][1];
     end
@@ -234,10 +304,8 @@ module vz_load_spadwr
     desc_taken = 1'b0;
     for (int unsigned p = 0; p < AxiPorts; p++) begin
       for (int unsigned k = 0; k < PortTakes; k++) begin
-        if (pick_class[p][k][DescClass]) begin
-          desc_sel   = pick[p][k];
-          desc_taken = 1'b1;
-        end
+        desc_sel   = desc_sel | ({$bits(load_beat_t){pick_class[p][k][DescClass]}} & pick[p][k]);
+        desc_taken = desc_taken | pick_class[p][k][DescClass];
       end
     end
   end
