@@ -554,10 +554,7 @@ corner, and the design totals carry the load engine's worst slack.
      - the write client's beat choice, which visited the four ports one
        after the other and took two beats from each against the classes
        left open by every earlier take, eight searches in series
-     - not changed; a parallel choice (every group asks one port for its
-       oldest beat, every port lets go the oldest two asked) was built and
-       kept the load rate, but changed the job-table count of one
-       lifecycle case and was not timed, so it is not in the design
+     - restructured in the RTL (see below) and not yet timed again
    * - aut
      - -400 ps
      - scratchpad write grant into the output buffer's pop and RAM read,
@@ -565,6 +562,23 @@ corner, and the design totals carry the load engine's worst slack.
        read pointer; the net has 117 loads and is timed unbuffered
        (1,763 ps on one NOR2 cell)
      - restructured in the RTL (see below) and not yet timed again
+
+The load engine's write client now forms, for every port and every class
+(eight bank groups and the descriptor port), the oldest buffered beat of
+that class and the age order of those class heads, from the skid buffers
+alone and beside the choice. A port's first take is the open class whose
+head has no older open head, and its second take the open class whose head
+has exactly one, so both takes of a port come from one step and only the
+nine-bit set of open classes passes from port to port. That four-step chain
+is built for each of the four starting ports, and the rotation register
+picks one at the end, so the register no longer steers any wide
+multiplexer. The descriptor beat is an AND-OR of one-hot selects instead of
+an eight-deep priority multiplexer. The choice is meant to take the same
+beats as before in every cycle, as long as the age matrix of each port
+orders its valid entries strictly, which the port asserts. ``make
+test-load`` and the top-level cases that load keys and descriptors pass on
+it. A formal equivalence check against the serial choice was started but
+did not complete (see Not Run).
 
 The automorphism unit's result buffer has been restructured since that
 run. Its RAM read and the loads of its two 5,008-bit flop stages depended
@@ -779,6 +793,7 @@ Not Run
 The following were not run, and no figure above depends on them.
 
 * Synthesis and timing of the automorphism unit since its result buffer
+  changed, of the load engine since its write client's beat choice
   changed, and a second run of the units whose rows come from the first.
 * Layout of any unit (placement, clock tree and routing). The lane is the
   only block laid out (``make pnr-lane``).
@@ -786,6 +801,11 @@ The following were not run, and no figure above depends on them.
   timing of the units.
 * Gate-level simulation of a synthesized or routed netlist, and
   equivalence checking of a netlist against the RTL.
+* A completed equivalence proof of the load write client's beat choice
+  against the serial one. With the age matrix built from free ranks, a
+  counterexample to a one-bit change was found at once, but the proof of
+  the unchanged choice had not finished, with PDR and with induction, at
+  four skid entries per port.
 * A scratchpad bank built from macros at full depth.
 * Fill, GDS merge and KLayout DRC (``make finish``). The router's own DRC
   count is the only layout check.

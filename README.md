@@ -225,13 +225,16 @@ with its reason.
   eight new cover points and the store engine's step records, so its
   figures above are from that run, and a cover point that needs sixteen
   STORE records at once (`c_store_step_queue_full`) is probably missed now.
-* The load engine misses 360 MHz at the slow corner before placement by
+* The load engine missed 360 MHz at the slow corner before placement by
   -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
-  choice, which visits the ports and their two takes one after the other.
-  The automorphism unit missed by -400 ps from the scratchpad write grant
-  into its result buffer. Its buffer now reads the RAM and loads its slots
-  from registered state only, but the unit has not been synthesized again,
-  and neither has the store engine since it took several STORE steps.
+  choice, which visited the ports and their two takes one after the other.
+  The choice is now formed from per-port class heads, with only the open
+  classes passed from port to port, but the unit has not been synthesized
+  again. The automorphism unit missed by -400 ps from the scratchpad write
+  grant into its result buffer. Its buffer now reads the RAM and loads its
+  slots from registered state only, but the unit has not been synthesized
+  again, and neither has the store engine since it took several STORE
+  steps.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
