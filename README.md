@@ -158,7 +158,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 86 rows: 74 killed, 9 that survive their test and are proved equivalent by eqy, 3 listed survivors (M79, M81, M88), none waived (M85 to M88 were run on their own with `dv/mutants/run.sh`); `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
@@ -213,6 +213,10 @@ with its reason.
   reports the start when the step takes its record. Beside ready STOREs of
   many other jobs at a large log N it waits up to one limb of each of them,
   which the default budget does not cover.
+* Mutant M88 of the load engine's write client survives `test-load` and
+  is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
+  which the ports after the first are visited, which no test compares
+  with a model.
 * Mutants M79 and M81 of the store engine survive `test-store` and are
   listed in `dv/mutants/known_survivors.tsv`. Both look equivalent on
   reading but have no eqy proof.
