@@ -633,6 +633,14 @@ than 3.1 GiB.
      - 5.8 min
      - 3.1 GiB
 
+A later rerun of the store engine alone, made after the engine took up to
+sixteen STORE steps, did not complete. On a machine whose load average
+stayed near 23, its technology mapping (ABC) took 110.6 minutes of wall
+time, and the run was stopped by the two-hour cap in the steps after
+mapping, at a peak of 3.1 GiB. The store row above therefore still
+belongs to the engine before that change, and the load and automorphism
+units have not been run again since their changes.
+
 The conversion unit took four attempts. The first kept the 64
 reduction lanes (``vz_bcu_reduce``, eleven 16x16 multipliers each, about
 1.6 million cells in all by the block's own count) inside the unit. On a

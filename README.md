@@ -238,7 +238,9 @@ with its reason.
   grant into its result buffer. Its buffer now reads the RAM and loads its
   slots from registered state only, but the unit has not been synthesized
   again, and neither has the store engine since it took several STORE
-  steps.
+  steps. A rerun of the store engine alone was stopped by the two-hour cap
+  of `make synth-unit` after 110.6 minutes of technology mapping on a
+  loaded machine.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
