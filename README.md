@@ -163,7 +163,7 @@ Each figure below names the make target that measured it.
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | netlist after global routing: 34 of 34 checks passed, the fault case (a force on an internal net) left out; not run on the netlist after detailed routing | `make gls-bfly` |
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; the equivalence proofs run PDR on every partition and were rerun on the present design: `mutants-eqy: 9 passed, 0 failed`, and every row's control gate was found different (`mutants-eqy-controls: 9 failed as they should, 0 did not`); `make mutants` was not rerun | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 86 rows: 74 killed, 9 that survive their test and are proved equivalent by eqy, 3 listed survivors (M79, M81, M88), none waived (M85 to M88 were run on their own with `dv/mutants/run.sh`); the equivalence proofs run PDR on every partition and were rerun on the present design: `mutants-eqy: 9 passed, 0 failed`, and every row's control gate was found different (`mutants-eqy-controls: 9 failed as they should, 0 did not`); `make mutants` was not rerun | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence) | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
@@ -218,6 +218,10 @@ with its reason.
   reports the start when the step takes its record. Beside ready STOREs of
   many other jobs at a large log N it waits up to one limb of each of them,
   which the default budget does not cover.
+* Mutant M88 of the load engine's write client survives `test-load` and
+  is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
+  which the ports after the first are visited, which no test compares
+  with a model.
 * Mutants M79 and M81 of the store engine survive `test-store` and are
   listed in `dv/mutants/known_survivors.tsv`. Both look equivalent on
   reading but have no eqy proof.
@@ -229,13 +233,18 @@ with its reason.
   eight new cover points and the store engine's step records, so its
   figures above are from that run, and a cover point that needs sixteen
   STORE records at once (`c_store_step_queue_full`) is probably missed now.
-* The load engine misses 360 MHz at the slow corner before placement by
+* The load engine missed 360 MHz at the slow corner before placement by
   -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
-  choice, which visits the ports and their two takes one after the other.
-  The automorphism unit missed by -400 ps from the scratchpad write grant
-  into its result buffer. Its buffer now reads the RAM and loads its slots
-  from registered state only, but the unit has not been synthesized again,
-  and neither has the store engine since it took several STORE steps.
+  choice, which visited the ports and their two takes one after the other.
+  The choice is now formed from per-port class heads, with only the open
+  classes passed from port to port, but the unit has not been synthesized
+  again. The automorphism unit missed by -400 ps from the scratchpad write
+  grant into its result buffer. Its buffer now reads the RAM and loads its
+  slots from registered state only, but the unit has not been synthesized
+  again, and neither has the store engine since it took several STORE
+  steps. A rerun of the store engine alone was stopped by the two-hour cap
+  of `make synth-unit` after 110.6 minutes of technology mapping on a
+  loaded machine.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
