@@ -602,8 +602,9 @@ endmodule
 // =============================================================================
 
 // A beat's wait runs from the cycle it is first presented to its grant, and
-// blocked cycles do not count. The longest wait that the arbitration allows
-// beside a full-side form is SpadYieldAfter (7) cycles.
+// blocked cycles do not count. Beside a full-side form alone a beat waits at
+// most SpadYieldAfter (7) cycles, and a yield that closes gives the transfer
+// client its share of eight beats or runs out of beats or cycles.
 module vz_cov_spad_arb (
   input logic clk_i,
   input logic rst_ni
@@ -627,6 +628,10 @@ module vz_cov_spad_arb (
   logic [       7:0] wr_wait_q [Groups];
   logic              rd_longest;
   logic              wr_longest;
+  logic              rd_share;
+  logic              wr_share;
+  logic              rd_short;
+  logic              wr_short;
 
   assign rd_yield = |(u_rd_side.yield & u_rd_side.valid_i) && !u_rd_side.block_i;
   assign wr_yield = |(u_wr_side.yield & u_wr_side.valid_i) && !u_wr_side.block_i;
@@ -634,6 +639,12 @@ module vz_cov_spad_arb (
   assign wr_group = u_wr_side.xfer_group;
   assign rd_gnt   = u_rd_side.xfer_gnt_o;
   assign wr_gnt   = u_wr_side.xfer_gnt_o;
+
+  // closed yields, with their beats counted by the side
+  assign rd_share = u_rd_side.yield_done_o && (u_rd_side.yield_beats_o >= 5'd8);
+  assign wr_share = u_wr_side.yield_done_o && (u_wr_side.yield_beats_o >= 5'd8);
+  assign rd_short = u_rd_side.yield_done_o && (u_rd_side.yield_beats_o < 5'd8);
+  assign wr_short = u_wr_side.yield_done_o && (u_wr_side.yield_beats_o < 5'd8);
 
   // wait per group, saturating
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -670,6 +681,10 @@ module vz_cov_spad_arb (
   c_spad_wr_yield:        cover property (wr_yield);
   c_spad_rd_longest_wait: cover property (rd_longest);
   c_spad_wr_longest_wait: cover property (wr_longest);
+  c_spad_rd_yield_share:  cover property (rd_share);
+  c_spad_wr_yield_share:  cover property (wr_share);
+  c_spad_rd_yield_short:  cover property (rd_short);
+  c_spad_wr_yield_short:  cover property (wr_short);
   // verilog_format: on
 
 endmodule

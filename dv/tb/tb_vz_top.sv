@@ -451,6 +451,61 @@ module tb_vz_top;
   end
 
   // ===========================================================================
+  // Transfer beats in yielded cycles
+  // ===========================================================================
+
+  // A side is yielded in a cycle in which it holds back a compute request for
+  // the transfer client. The beats granted in those cycles are printed at the
+  // end of the case.
+  longint unsigned yield_cycles[2];
+  longint unsigned yield_beats [2];
+
+  always @(posedge clk) begin
+    if (!in_reset) begin
+      if (dut.u_spad.u_rd_side.yield != '0 && !dut.u_spad.u_rd_side.block_i) begin
+        yield_cycles[0]++;
+        yield_beats[0] += $countones(dut.store_rd_gnt);
+      end
+      if (dut.u_spad.u_wr_side.yield != '0 && !dut.u_spad.u_wr_side.block_i) begin
+        yield_cycles[1]++;
+        yield_beats[1] += $countones(dut.load_wr_gnt);
+      end
+    end
+  end
+
+  // closed yields and the beats each gave, from the arbiters' own counts
+  longint unsigned yield_count[2];
+  longint unsigned yield_share[2];
+  int unsigned     yield_least[2] = '{default: 99};
+
+  always @(posedge clk) begin
+    if (!in_reset && dut.u_spad.rd_yield_done) begin
+      yield_count[0]++;
+      yield_share[0] += dut.u_spad.rd_yield_beats;
+      if (dut.u_spad.rd_yield_beats < yield_least[0]) yield_least[0] = dut.u_spad.rd_yield_beats;
+    end
+    if (!in_reset && dut.u_spad.wr_yield_done) begin
+      yield_count[1]++;
+      yield_share[1] += dut.u_spad.wr_yield_beats;
+      if (dut.u_spad.wr_yield_beats < yield_least[1]) yield_least[1] = dut.u_spad.wr_yield_beats;
+    end
+  end
+
+  function automatic void report_yield();
+    string side[2] = '{"read", "write"};
+    for (int s = 0; s < 2; s++) begin
+      if (yield_cycles[s] != 0) begin
+        $display("[%0d] YIELD %s side: %0d cycles, %0d beats, %0.2f beats per cycle", cycle, side[s],
+                 yield_cycles[s], yield_beats[s], real'(yield_beats[s]) / real'(yield_cycles[s]));
+      end
+      if (yield_count[s] != 0) begin
+        $display("[%0d] YIELD %s side: %0d yields, %0.2f beats per yield, fewest %0d", cycle, side[s],
+                 yield_count[s], real'(yield_share[s]) / real'(yield_count[s]), yield_least[s]);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Cycle count, watchdog and end of test
   // ===========================================================================
 
@@ -472,6 +527,7 @@ module tb_vz_top;
   end
 
   function automatic void finish_test();
+    report_yield();
     $display("[%0d] %0d cycles, %0d errors", cycle, cycle, errors);
     if (errors == 0) $display("TB RESULT: PASS");
     else $display("TB RESULT: FAIL (%0d errors)", errors);

@@ -23,6 +23,7 @@ module vz_integrity
   input  job_start_t                            job_start_i,
   input  logic       [NumJobs-1:0]              job_active_i,
   input  logic       [NumJobs-1:0]              job_progress_i,
+  input  logic       [NumJobs-1:0]              xfer_refused_i,
   input  logic       [NumExec-1:0][NumJobs-1:0] unit_busy_i,
   output logic       [NumJobs-1:0]              abort_mask_o,
 
@@ -412,7 +413,7 @@ module vz_integrity
         end else if (state_q[j] == EntRun) begin
           if (job_progress_i[j]) begin
             timer_q[j] <= '0;
-          end else if (job_active_i[j] && wdog_en_q[j]) begin
+          end else if (job_active_i[j] && wdog_en_q[j] && !xfer_refused_i[j]) begin
             timer_q[j] <= timer_q[j] + 1'b1;
           end
         end else if (state_q[j] == EntAbort) begin
@@ -643,7 +644,7 @@ module vz_integrity
 
   a_inputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({job_start_i.valid, close_req_i.valid, fault_pop_i, job_active_i,
-                 job_progress_i, unit_busy_i}));
+                 job_progress_i, xfer_refused_i, unit_busy_i}));
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

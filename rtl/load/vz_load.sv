@@ -46,6 +46,7 @@ module vz_load
   // scratchpad write client, one grant per group
   output spad_wr_req_t                spad_wr_req_o,
   input  logic [NumGroups-1:0]        spad_wr_gnt_i,
+  output logic [NumJobs-1:0]          xfer_refused_o,
 
   // AXI read channels
   output axi_ax_t [AxiPorts-1:0]      ar_o,
@@ -581,6 +582,37 @@ module vz_load
     .wr_entry_o    (wr_tag),
     .desc_beat_o   (desc_beat_o)
   );
+
+  // ===========================================================================
+  // Refused beats by job
+  // ===========================================================================
+
+  // a group head that was presented and not granted, registered
+  logic [NumJobs-1:0] refused_d;
+  logic [NumJobs-1:0] refused_q;
+
+  always_comb begin
+    refused_d = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (spad_wr_req_o.en[g*BeatWords] && !spad_wr_gnt_i[g]) begin
+        if (wr_tag[g][WrTagW-1]) begin
+          refused_d[key_stat_o.job] = 1'b1;
+        end else begin
+          refused_d[ctx_step[wr_tag[g][EntryW-1:WinW]].job] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else begin
+      refused_q <= refused_d;
+    end
+  end
+
+  assign xfer_refused_o = refused_q;
 
   always_comb begin
     verdict_tagged         = verdict;

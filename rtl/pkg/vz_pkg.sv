@@ -80,6 +80,8 @@ package vz_pkg;
   localparam int unsigned SpadGroups   = NumBanks / BeatWords;
   localparam int unsigned SpadGroupW   = 3;
   localparam int unsigned SpadYieldAfter = 7;
+  localparam int unsigned SpadYieldBeats = 8;
+  localparam int unsigned SpadYieldTurns = 4;
 
   // APB4 subordinate
   localparam int unsigned ApbAddrW     = 16;

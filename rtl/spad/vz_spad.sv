@@ -8,8 +8,8 @@ module vz_spad
   parameter vz_cfg_t     Cfg           = VzDefaultCfg,
   parameter int unsigned NumRdCompute  = 1,
   parameter int unsigned NumWrCompute  = 1,
-  // longest wait of a transfer beat that the compute clients allow
-  parameter int unsigned XferWaitBound = 16
+  // longest wait of a transfer beat beside full-side forms and the NTT
+  parameter int unsigned XferWaitBound = SpadYieldAfter + 4
 ) (
   input logic     clk_i,
   input logic     rst_ni,
@@ -47,6 +47,7 @@ module vz_spad
   localparam int unsigned ScrubWr = NumWrCompute;
   localparam int unsigned CountW = 8;
   localparam int unsigned TreeNodes = 2 * NumBanks - 1;
+  localparam int unsigned ShareW = $clog2(SpadYieldBeats + SpadGroups + 1);
 
   // The bank slice registers the grant, reads the RAM and registers the
   // decoded word, which fixes the read latency at three cycles.
@@ -88,6 +89,8 @@ module vz_spad
   logic [NumRdCompute-1:0]               rd_gnt;
   logic [  SpadGroups-1:0]               xfer_rd_gnt;
   logic                                  scrub_rd_go;
+  logic                                  rd_yield_done;
+  logic [      ShareW-1:0]               rd_yield_beats;
   logic                                  scrub_rd_force;
   logic [       AddrW-1:0]               scrub_row;
 
@@ -102,15 +105,17 @@ module vz_spad
   vz_spad_side #(
     .NumClients(NumRdCompute)
   ) u_rd_side (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .block_i     (scrub_rd_force || !clear_done_q),
-    .valid_i     (rd_valid),
-    .en_i        (rd_en),
-    .gnt_o       (rd_gnt),
-    .xfer_valid_i(xfer_rd_req_i.valid),
-    .xfer_en_i   (xfer_rd_req_i.en),
-    .xfer_gnt_o  (xfer_rd_gnt)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .block_i      (scrub_rd_force || !clear_done_q),
+    .valid_i      (rd_valid),
+    .en_i         (rd_en),
+    .gnt_o        (rd_gnt),
+    .xfer_valid_i (xfer_rd_req_i.valid),
+    .xfer_en_i    (xfer_rd_req_i.en),
+    .xfer_gnt_o   (xfer_rd_gnt),
+    .yield_done_o (rd_yield_done),
+    .yield_beats_o(rd_yield_beats)
   );
 
   assign rd_gnt_o      = rd_gnt;
@@ -127,6 +132,8 @@ module vz_spad
   logic                              scrub_wr_req;
   logic [NumBanks-1:0]               scrub_wr_en;
   logic [NumBanks-1:0][   WordW-1:0] scrub_wr_data;
+  logic                              wr_yield_done;
+  logic [ShareW-1:0]                 wr_yield_beats;
 
   // the scrub write-back competes as the last compute client
   always_comb begin
@@ -141,15 +148,17 @@ module vz_spad
   vz_spad_side #(
     .NumClients(NumWrSrc)
   ) u_wr_side (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .block_i     (!clear_done_q),
-    .valid_i     (wr_valid),
-    .en_i        (wr_en),
-    .gnt_o       (wr_gnt),
-    .xfer_valid_i(xfer_wr_req_i.valid),
-    .xfer_en_i   (xfer_wr_req_i.en),
-    .xfer_gnt_o  (xfer_wr_gnt)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .block_i      (!clear_done_q),
+    .valid_i      (wr_valid),
+    .en_i         (wr_en),
+    .gnt_o        (wr_gnt),
+    .xfer_valid_i (xfer_wr_req_i.valid),
+    .xfer_en_i    (xfer_wr_req_i.en),
+    .xfer_gnt_o   (xfer_wr_gnt),
+    .yield_done_o (wr_yield_done),
+    .yield_beats_o(wr_yield_beats)
   );
 
   assign wr_gnt_o      = wr_gnt[NumWrCompute-1:0];
@@ -446,6 +455,20 @@ module vz_spad
     a_xfer_wr_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_wr_wait_q[g] <= XferWaitBound);
   end
+  // beats per closed yield, the full share and a short one on each side
+  c_rd_yield_share :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_yield_done && (rd_yield_beats >= ShareW'(SpadYieldBeats)));
+  c_rd_yield_short :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_yield_done && (rd_yield_beats < ShareW'(SpadYieldBeats)));
+  c_wr_yield_share :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_yield_done && (wr_yield_beats >= ShareW'(SpadYieldBeats)));
+  c_wr_yield_short :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_yield_done && (wr_yield_beats < ShareW'(SpadYieldBeats)));
+
   a_xfer_rsp_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (xfer_rd_gnt != '0) |-> ##SpadRdLatency xfer_rd_rsp_o.valid);

@@ -7,7 +7,9 @@ module vz_spad_side
 #(
   parameter int unsigned NumClients = 2,
 
-  localparam int unsigned LostW = $clog2(SpadYieldAfter + 1)
+  localparam int unsigned LostW  = $clog2(SpadYieldAfter + 1),
+  localparam int unsigned TurnW  = $clog2(SpadYieldTurns + 1),
+  localparam int unsigned ShareW = $clog2(SpadYieldBeats + SpadGroups + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -22,7 +24,11 @@ module vz_spad_side
   // transfer client, one 16-bank beat per group
   input  logic                                xfer_valid_i,
   input  logic [  NumBanks-1:0]               xfer_en_i,
-  output logic [SpadGroups-1:0]               xfer_gnt_o
+  output logic [SpadGroups-1:0]               xfer_gnt_o,
+
+  // a yield closed, with the beats it gave the transfer client
+  output logic                                yield_done_o,
+  output logic [    ShareW-1:0]               yield_beats_o
 );
 
   // ===========================================================================
@@ -30,10 +36,13 @@ module vz_spad_side
   // ===========================================================================
 
   logic [NumClients-1:0][SpadGroups-1:0] used;
+  logic [NumClients-1:0]                 full;
   logic [SpadGroups-1:0]                 xfer_group;
+  logic                                  presentable;
 
   always_comb begin
     for (int c = 0; c < NumClients; c++) begin
+      full[c] = (en_i[c] == '1);
       for (int g = 0; g < SpadGroups; g++) begin
         used[c][g] = |en_i[c][g*BeatWords+:BeatWords];
       end
@@ -41,25 +50,35 @@ module vz_spad_side
     for (int g = 0; g < SpadGroups; g++) begin
       xfer_group[g] = xfer_valid_i && xfer_en_i[g*BeatWords];
     end
+    presentable = (xfer_group != '0);
   end
 
   // ===========================================================================
-  // Yield to aged beats
+  // Full-side yield
   // ===========================================================================
 
-  // lost_q counts the unblocked cycles a presented beat has lost, whichever
-  // compute clients held its group. At SpadYieldAfter every request that uses
-  // the group is held back for a cycle, so the beat is granted in its next
-  // unblocked cycle under any mix of clients. The NTT alone holds a group at
-  // most four cycles, so beside transfers only it never yields.
+  // Only requests that fill the side are held back. A yield opens when a beat
+  // has lost SpadYieldAfter unblocked cycles in a row and closes once the
+  // transfer client has taken SpadYieldBeats beats, has no beat left or has
+  // had SpadYieldTurns cycles. A beat that is still aged when the yield closes
+  // lost every yielded cycle to a request that does not fill the side, so the
+  // side stays yielded until that request lets the group go.
   logic [SpadGroups-1:0][LostW-1:0] lost_q;
-  logic [SpadGroups-1:0]            aged_q;
+  logic [SpadGroups-1:0]            aged;
+  logic                             open_q;
+  logic [     TurnW-1:0]            turns_q;
+  logic [    ShareW-1:0]            share_q;
+  logic                             yielded;
   logic [NumClients-1:0]            yield;
   logic [NumClients-1:0]            arb_valid;
 
   always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      aged[g] = xfer_group[g] && (lost_q[g] == LostW'(SpadYieldAfter));
+    end
+    yielded = !block_i && presentable && (open_q || (aged != '0));
     for (int c = 0; c < NumClients; c++) begin
-      yield[c]     = |(used[c] & aged_q & xfer_group);
+      yield[c]     = yielded && valid_i[c] && full[c];
       arb_valid[c] = valid_i[c] && !yield[c];
     end
   end
@@ -102,7 +121,7 @@ module vz_spad_side
     for (int g = 0; g < SpadGroups; g++) begin
       if (!xfer_group[g] || xfer_gnt_o[g]) begin
         lost_d[g] = '0;
-      end else if (!block_i) begin
+      end else if (!block_i && (lost_q[g] != LostW'(SpadYieldAfter))) begin
         lost_d[g] = lost_q[g] + 1'b1;
       end else begin
         lost_d[g] = lost_q[g];
@@ -110,17 +129,43 @@ module vz_spad_side
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_q <= '0;
-      aged_q <= '0;
-    end else begin
-      lost_q <= lost_d;
-      for (int g = 0; g < SpadGroups; g++) begin
-        aged_q[g] <= (lost_d[g] == LostW'(SpadYieldAfter));
-      end
+  // ===========================================================================
+  // Yield window
+  // ===========================================================================
+
+  logic [ShareW-1:0] share_d;
+  logic [ TurnW-1:0] turns_d;
+  logic              open_d;
+
+  always_comb begin
+    share_d = open_q ? share_q : '0;
+    turns_d = open_q ? turns_q : '0;
+    open_d  = open_q;
+    if (yielded) begin
+      share_d = share_d + ShareW'($countones(xfer_gnt_o));
+      turns_d = turns_d + 1'b1;
+      open_d  = (share_d < ShareW'(SpadYieldBeats)) && (turns_d < TurnW'(SpadYieldTurns));
+    end else if (!block_i) begin
+      open_d = 1'b0;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q  <= '0;
+      open_q  <= 1'b0;
+      turns_q <= '0;
+      share_q <= '0;
+    end else begin
+      lost_q  <= lost_d;
+      open_q  <= open_d;
+      turns_q <= turns_d;
+      share_q <= share_d;
+    end
+  end
+
+  assign yield_done_o  = (open_q || yielded) && !open_d && !block_i;
+  assign yield_beats_o = share_d;
 
   // ===========================================================================
   // Assertions
@@ -150,10 +195,14 @@ module vz_spad_side
                        (xfer_en_i[g*BeatWords+:BeatWords] == '1));
     a_beat_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_gnt_o[g] |-> !taken[g]);
-    a_aged_granted :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aged_q[g] && xfer_group[g] && !block_i |-> xfer_gnt_o[g]);
   end
+
+  // a yielded cycle grants no request that fills the side
+  a_yield_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) yielded |-> (gnt_o & full) == '0);
+  a_yield_turns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_q |-> (turns_q < TurnW'(SpadYieldTurns)) && (share_q < ShareW'(SpadYieldBeats)));
 
   // compute waits count neither blocked cycles nor yields
   int unsigned cmp_wait_q[NumClients];
@@ -172,11 +221,13 @@ module vz_spad_side
     end
   end
 
-  // an ungranted request lost to a compute grant or yielded to an aged beat
+  // an ungranted request lost to a compute grant or, filling the side, yielded
   for (genvar c = 0; c < NumClients; c++) begin : g_assert_client
     a_lost_or_yield :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i[c] && !block_i && !gnt_o[c] |-> overlapped[c] || yield[c]);
+    a_partial_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) yield[c] |-> full[c]);
     a_cmp_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_wait_q[c] < NumClients + 2);
   end

@@ -36,6 +36,7 @@ module vz_store
   output spad_rd_req_t                spad_rd_req_o,
   input  logic [SpadGroups-1:0]       spad_rd_gnt_i,
   input  spad_rd_rsp_t                spad_rd_rsp_i,
+  output logic [NumJobs-1:0]          xfer_refused_o,
 
   // AXI write channels
   output axi_ax_t [AxiPorts-1:0]      aw_o,
@@ -282,7 +283,8 @@ module vz_store
     .land_valid_o  (land_valid),
     .land_tag_o    (land_tag),
     .land_data_o   (land_data),
-    .land_poison_o (land_poison)
+    .land_poison_o (land_poison),
+    .refused_o     (xfer_refused_o)
   );
 
   vz_store_csum u_csum (

@@ -189,6 +189,7 @@ package vz_store_pkg;
 
   // beat read offered by a port for one group of 16 banks
   typedef struct packed {
+    logic [JobW-1:0]     job;
     logic [SpadRowW-1:0] row;
     st_slot_t            slot;
   } st_rdreq_t;

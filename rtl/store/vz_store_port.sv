@@ -231,6 +231,7 @@ module vz_store_port
   logic [1:0][BurstBeats-1:0]     rb_need_q;
   logic [1:0][BurstBeats-1:0]     rb_have_q;
   logic [1:0][SpadRowW-1:0]       rb_row_q;
+  logic [1:0][JobW-1:0]           rb_job_q;
   logic [1:0][1:0][SkewW-1:0]     rb_skew_q;
   logic                           rb_wr_q;
   logic                           rb_rd_q;
@@ -268,6 +269,7 @@ module vz_store_port
         beat  = beat_of(SpadGroupW'(g), upper, rb_skew_q[half][upper]);
         if (rb_busy_q[half] && rb_need_q[half][beat]) begin
           rd_valid_o[g]    = 1'b1;
+          rd_req_o[g].job  = rb_job_q[half];
           rd_req_o[g].row  = rb_row_q[half] + SpadRowW'(upper);
           rd_req_o[g].slot = '{half: half, upper: upper};
           offer_beat[g]    = beat;
@@ -320,6 +322,7 @@ module vz_store_port
   always_ff @(posedge clk_i) begin
     if (rb_open) begin
       rb_row_q[rb_wr_q]     <= rd_cmd.row;
+      rb_job_q[rb_wr_q]     <= rd_cmd.job;
       rb_skew_q[rb_wr_q][0] <= rd_cmd.skew0;
       rb_skew_q[rb_wr_q][1] <= rd_cmd.skew1;
     end

@@ -23,7 +23,10 @@ module vz_store_rdsched
   output logic      [SpadGroups-1:0]                       land_valid_o,
   output st_rdtag_t [SpadGroups-1:0]                       land_tag_o,
   output logic      [SpadGroups-1:0][AxiDataW-1:0]         land_data_o,
-  output logic      [SpadGroups-1:0]                       land_poison_o
+  output logic      [SpadGroups-1:0]                       land_poison_o,
+
+  // jobs with a beat presented and refused in the cycle before
+  output logic      [NumJobs-1:0]                          refused_o
 );
 
   localparam int unsigned PortW = $clog2(AxiPorts);
@@ -38,6 +41,7 @@ module vz_store_rdsched
   logic      [SpadGroups-1:0]                slot_valid_q;
   st_rdtag_t [SpadGroups-1:0]                slot_tag_q;
   logic      [SpadGroups-1:0][SpadRowW-1:0]  slot_row_q;
+  logic      [SpadGroups-1:0][JobW-1:0]      slot_job_q;
   logic      [SpadGroups-1:0][PortW-1:0]     rr_q;
   logic      [SpadGroups-1:0]                free;
   logic      [SpadGroups-1:0]                pick_any;
@@ -89,6 +93,7 @@ module vz_store_rdsched
       if (free[g] && pick_any[g]) begin
         slot_tag_q[g] <= '{port: pick[g], slot: rd_req_i[pick[g]][g].slot};
         slot_row_q[g] <= rd_req_i[pick[g]][g].row;
+        slot_job_q[g] <= rd_req_i[pick[g]][g].job;
       end
     end
   end
@@ -101,6 +106,33 @@ module vz_store_rdsched
       spad_rd_req_o.row[b] = slot_row_q[b/BeatWords];
     end
   end
+
+  // ===========================================================================
+  // Refused beats by job
+  // ===========================================================================
+
+  // registered to keep the grant off the watchdog path
+  logic [NumJobs-1:0] refused_d;
+  logic [NumJobs-1:0] refused_q;
+
+  always_comb begin
+    refused_d = '0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (slot_valid_q[g] && !spad_rd_gnt_i[g]) begin
+        refused_d[slot_job_q[g]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else begin
+      refused_q <= refused_d;
+    end
+  end
+
+  assign refused_o = refused_q;
 
   // ===========================================================================
   // Read latency

@@ -29,7 +29,7 @@ module vz_top
   localparam int unsigned SpadVmu       = 1;
   localparam int unsigned SpadAut       = 2;
   localparam int unsigned SpadBcu       = 3;
-  localparam int unsigned XferWaitBound = 16;
+  localparam int unsigned XferWaitBound = SpadYieldAfter + SpadYieldTurns;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
                                                         (1 << ExecNtt) | (1 << ExecVmu) |
                                                         (1 << ExecAut) | (1 << ExecBcu));
@@ -73,6 +73,8 @@ module vz_top
   job_fault_t                    job_fault;
   logic        [NumJobs-1:0]     job_active;
   logic        [NumJobs-1:0]     job_progress;
+  logic        [NumJobs-1:0]     load_refused;
+  logic        [NumJobs-1:0]     store_refused;
 
   // errors and counters
   err_event_t  [NumErrSrc-1:0]   err_event;
@@ -236,6 +238,7 @@ module vz_top
     .const_beat_o     (const_beat),
     .spad_wr_req_o    (load_wr_req),
     .spad_wr_gnt_i    (load_wr_gnt),
+    .xfer_refused_o   (load_refused),
     .ar_o             (ar),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
@@ -271,6 +274,7 @@ module vz_top
     .spad_rd_req_o   (store_rd_req),
     .spad_rd_gnt_i   (store_rd_gnt),
     .spad_rd_rsp_i   (store_rd_rsp),
+    .xfer_refused_o  (store_refused),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -450,6 +454,7 @@ module vz_top
     .job_start_i    (job_start),
     .job_active_i   (job_active),
     .job_progress_i (job_progress),
+    .xfer_refused_i (load_refused | store_refused),
     .unit_busy_i    (unit_busy),
     .abort_mask_o   (abort_mask),
     .close_req_i    (close_req),

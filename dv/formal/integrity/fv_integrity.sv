@@ -19,6 +19,7 @@ module fv_integrity
   input job_start_t                              job_start_i,
   input logic       [  NumJobs-1:0]              job_active_i,
   input logic       [  NumJobs-1:0]              job_progress_i,
+  input logic       [  NumJobs-1:0]              xfer_refused_i,
   input logic       [  NumExec-1:0][NumJobs-1:0] unit_busy_i,
   input close_req_t                              close_req_i
 `endif
@@ -42,6 +43,7 @@ module fv_integrity
   job_start_t                               job_start_i;
   logic       [  NumJobs-1:0]               job_active_i;
   logic       [  NumJobs-1:0]               job_progress_i;
+  logic       [  NumJobs-1:0]               xfer_refused_i;
   logic       [  NumExec-1:0][ NumJobs-1:0] unit_busy_i;
   close_req_t                               close_req_i;
   int                                       cycle;
@@ -81,6 +83,7 @@ module fv_integrity
     .job_start_i   (job_start_i),
     .job_active_i  (job_active_i),
     .job_progress_i(job_progress_i),
+    .xfer_refused_i(xfer_refused_i),
     .unit_busy_i   (unit_busy_i),
     .abort_mask_o  (mask),
     .close_req_i   (close_req_i),
@@ -284,6 +287,7 @@ module fv_integrity
     job_start_i    = '0;
     job_active_i   = '0;
     job_progress_i = '0;
+    xfer_refused_i = '0;
     unit_busy_i    = '0;
     close_req_i    = '0;
     seen           = '{default: 0};
@@ -344,6 +348,7 @@ module fv_integrity
       for (int e = 0; e < SimJobs; e++) begin
         job_active_i[e]   = sim_live[e] && ($urandom_range(99) < 80);
         job_progress_i[e] = job_active_i[e] && ($urandom_range(99) < 5);
+        xfer_refused_i[e] = job_active_i[e] && ($urandom_range(99) < 20);
         for (int u = 0; u < NumExec; u++) begin
           if ($urandom_range(99) < 10) begin
 `ifdef FV_UNITS_STRICT

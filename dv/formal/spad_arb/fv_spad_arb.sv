@@ -9,6 +9,8 @@ module fv_spad_arb
   // a held compute request is granted within this many cycles that are
   // neither blocked nor yielded to a transfer beat
   parameter int unsigned Bound      = NumClients + 2,
+  // cycles in a row that requests not filling the side may hold one group
+  parameter int unsigned Hold       = 4,
   parameter int unsigned Cycles     = 20000
 ) (
 `ifdef FORMAL
@@ -22,8 +24,11 @@ module fv_spad_arb
 `endif
 );
 
+  localparam int unsigned XferBound = SpadYieldAfter + Hold;
   localparam int unsigned WaitW = $clog2(Bound + 1);
-  localparam int unsigned LostW = $clog2(SpadYieldAfter + 2);
+  localparam int unsigned LostW = $clog2(XferBound + 2);
+  localparam int unsigned HoldW = $clog2(Hold + 2);
+  localparam int unsigned TurnW = $clog2(SpadYieldTurns + 1);
 
   // ===========================================================================
   // Simulation inputs
@@ -110,36 +115,53 @@ module fv_spad_arb
   // Wait counters
   // ===========================================================================
 
-  // A transfer beat counts the unblocked cycles in a row it lost, whichever
-  // compute requests held its group. After seven, every request that uses its
-  // group is held back while it waits, and those cycles do not count against
-  // a compute request. Both counts saturate one above their bound so a miss
-  // stays seen.
+  // A transfer beat counts the unblocked cycles in a row it lost. After
+  // SpadYieldAfter, requests that fill the side may be held back while it
+  // waits and for SpadYieldTurns - 1 unblocked cycles after, and those cycles
+  // do not count against a compute request. The environment keeps every group
+  // out of the requests that do not fill the side at least one unblocked cycle
+  // in Hold + 1. Both counts saturate one above their bound so a miss stays
+  // seen.
+  logic [NumClients-1:0]            full;
+  logic [NumClients-1:0]            partial_uses;
+  logic [SpadGroups-1:0]            partial_group;
   logic [NumClients-1:0]            waiting_q;
   logic [NumClients-1:0][WaitW-1:0] wait_q;
   logic [SpadGroups-1:0]            held_q;
   logic [SpadGroups-1:0][LostW-1:0] lost_q;
+  logic [SpadGroups-1:0][HoldW-1:0] partial_run_q;
   logic [SpadGroups-1:0]            aged;
+  logic [     TurnW-1:0]            recent_q;
+  logic                             yield_allowed;
   logic [NumClients-1:0]            held_back;
 
   always_comb begin
+    partial_group = '0;
+    for (int c = 0; c < NumClients; c++) begin
+      full[c] = (en_i[c] == '1);
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (valid_i[c] && !full[c] && (en_i[c][g*BeatWords+:BeatWords] != '0)) begin
+          partial_group[g] = 1'b1;
+        end
+      end
+    end
     for (int g = 0; g < SpadGroups; g++) begin
       aged[g] = presented[g] && (lost_q[g] >= LostW'(SpadYieldAfter));
     end
+    yield_allowed = !block_i && (presented != '0) && ((aged != '0) || (recent_q != '0));
     for (int c = 0; c < NumClients; c++) begin
-      held_back[c] = 1'b0;
-      for (int g = 0; g < SpadGroups; g++) begin
-        held_back[c] |= aged[g] && (en_i[c][g*BeatWords+:BeatWords] != '0);
-      end
+      held_back[c] = yield_allowed && full[c];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
-      wait_q    <= '0;
-      held_q    <= '0;
-      lost_q    <= '0;
+      waiting_q     <= '0;
+      wait_q        <= '0;
+      held_q        <= '0;
+      lost_q        <= '0;
+      partial_run_q <= '0;
+      recent_q      <= '0;
     end else begin
       for (int c = 0; c < NumClients; c++) begin
         waiting_q[c] <= valid_i[c] && !gnt[c];
@@ -153,8 +175,22 @@ module fv_spad_arb
         held_q[g] <= presented[g] && !xfer_gnt[g];
         if (!presented[g] || xfer_gnt[g]) begin
           lost_q[g] <= '0;
-        end else if (!block_i && (lost_q[g] != LostW'(SpadYieldAfter + 1))) begin
+        end else if (!block_i && (lost_q[g] != LostW'(XferBound + 1))) begin
           lost_q[g] <= lost_q[g] + 1'b1;
+        end
+        if (!block_i) begin
+          if (!partial_group[g]) begin
+            partial_run_q[g] <= '0;
+          end else if (partial_run_q[g] != HoldW'(Hold + 1)) begin
+            partial_run_q[g] <= partial_run_q[g] + 1'b1;
+          end
+        end
+      end
+      if (!block_i) begin
+        if (aged != '0) begin
+          recent_q <= TurnW'(SpadYieldTurns - 1);
+        end else if (recent_q != '0) begin
+          recent_q <= recent_q - 1'b1;
         end
       end
     end
@@ -171,9 +207,12 @@ module fv_spad_arb
   end
 
   // Compute requests fill the side one time in six, else take a few banks
-  // in two groups so that they collide often. An ungranted request stays
-  // valid and may change its banks. Transfer beats are held until granted.
+  // in two groups so that they collide often, keeping off a group that
+  // requests not filling the side have held Hold cycles in a row. An
+  // ungranted request stays valid and may change its banks. Transfer beats
+  // are held until granted.
   initial begin
+    logic [SpadGroups-1:0] closed;
     rst_ni       = 1'b0;
     block_i      = 1'b0;
     valid_i      = '0;
@@ -188,6 +227,9 @@ module fv_spad_arb
       @(negedge clk_i);
       rst_ni  = (cycle >= 2) && ($urandom_range(999) != 0);
       block_i = ($urandom_range(15) == 0);
+      for (int g = 0; g < SpadGroups; g++) begin
+        closed[g] = !block_i && (partial_run_q[g] >= HoldW'(Hold));
+      end
       for (int c = 0; c < NumClients; c++) begin
         if (!valid_i[c] || gnt_seen[c] || !rst_ni) begin
           valid_i[c] = rst_ni && ($urandom_range(99) < 70);
@@ -200,6 +242,16 @@ module fv_spad_arb
             for (int b = 0; b < 3; b++) begin
               en_i[c][BeatWords*$urandom_range(1)+$urandom_range(BeatWords-1)] = 1'b1;
             end
+          end
+        end
+        if (en_i[c] != '1) begin
+          for (int g = 0; g < SpadGroups; g++) begin
+            if (closed[g]) begin
+              en_i[c][g*BeatWords+:BeatWords] = '0;
+            end
+          end
+          if (en_i[c] == '0) begin
+            en_i[c][BeatWords*($urandom_range(1) + 2)] = 1'b1;
           end
         end
       end
@@ -229,7 +281,7 @@ module fv_spad_arb
         conflicts <= conflicts + 1;
       end
       for (int c = 0; c < NumClients; c++) begin
-        if (valid_i[c] && held_back[c] && !block_i) begin
+        if (u_side.yield[c] && !block_i) begin
           yields <= yields + 1;
         end
       end
@@ -261,6 +313,10 @@ module fv_spad_arb
   f_hold: assume property (@(posedge clk_i) !rst_ni || ((waiting_q & ~valid_i) == '0));
   f_whole: assume property (@(posedge clk_i) !rst_ni || !xfer_valid_i || (whole == '1));
   f_beat_held: assume property (@(posedge clk_i) !rst_ni || ((held_q & ~presented) == '0));
+  for (genvar g = 0; g < SpadGroups; g++) begin : g_env
+    f_partial_run: assume property (@(posedge clk_i)
+      !rst_ni || block_i || !partial_group[g] || (partial_run_q[g] < HoldW'(Hold)));
+  end
 
   f_exclusive: assert property (@(posedge clk_i) !rst_ni || !shared_bank);
   f_gnt_valid: assert property (@(posedge clk_i) !rst_ni || ((gnt & ~valid_i) == '0));
@@ -272,17 +328,21 @@ module fv_spad_arb
     f_wait_bound: assert property (@(posedge clk_i) !rst_ni || (wait_q[c] < WaitW'(Bound)));
     f_lost_or_yield: assert property (@(posedge clk_i)
       !rst_ni || !valid_i[c] || block_i || gnt[c] || overlapped[c] || held_back[c]);
+    f_partial_kept: assert property (@(posedge clk_i)
+      !rst_ni || !valid_i[c] || full[c] || block_i || gnt[c] || overlapped[c]);
     c_wait_long: cover property (@(posedge clk_i)
       rst_ni && gnt[c] && (wait_q[c] == WaitW'(NumClients - 1)));
   end
 
   for (genvar g = 0; g < SpadGroups; g++) begin : g_group
-    f_share: assert property (@(posedge clk_i)
-      !rst_ni || (lost_q[g] <= LostW'(SpadYieldAfter)));
+    f_xfer_wait: assert property (@(posedge clk_i)
+      !rst_ni || (lost_q[g] <= LostW'(XferBound)));
+    c_wait_past_turns: cover property (@(posedge clk_i)
+      rst_ni && xfer_gnt[g] && (lost_q[g] > LostW'(SpadYieldAfter)));
   end
 
   c_yield: cover property (@(posedge clk_i)
-    rst_ni && valid_i[0] && held_back[0] && !block_i && (xfer_gnt == '1));
+    rst_ni && valid_i[0] && full[0] && !gnt[0] && !block_i && (xfer_gnt == '1));
   c_all: cover property (@(posedge clk_i) rst_ni && (gnt == '1));
 `else
   a_exclusive: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -306,11 +366,17 @@ module fv_spad_arb
 
     a_lost_or_yield: assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i[c] && !block_i && !gnt[c] |-> overlapped[c] || held_back[c]);
+
+    a_partial_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i[c] && !full[c] && !block_i && !gnt[c] |-> overlapped[c]);
   end
 
   for (genvar g = 0; g < SpadGroups; g++) begin : g_group
-    a_share: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lost_q[g] <= LostW'(SpadYieldAfter));
+    a_xfer_wait: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lost_q[g] <= LostW'(XferBound));
+
+    a_partial_run: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      partial_run_q[g] <= HoldW'(Hold));
   end
 `endif
   // verilog_format: on

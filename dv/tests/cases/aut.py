@@ -25,6 +25,10 @@ PROBE_AUT = 0
 NO_WATCH = 0xFF
 # the automorphism steps still read rows when the other job completes
 ACTIVE_WITHIN = 64
+# a budget no step of the long automorphism job comes near
+COMPUTE_BUDGET = 1 << 20
+# transfer jobs beside the automorphism job, one queue each
+BESIDE_QUEUES = (1, 2, 3, 4)
 
 
 def minimum_budget(log_n, load_limbs):
@@ -85,6 +89,25 @@ def beside_program(long_src, store_queue):
         script.add("unit_wait", PROBE_AUT)
         script.add("doorbell", store_queue, 1, 1)
         script.add("span", 1, store_queue, 0, case.queues[store_queue].dr_base)
+        script.add("unit_active", PROBE_AUT, ACTIVE_WITHIN)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def many_beside_program(long_src):
+    """Every transfer queue is rung at once when the automorphism steps run,
+    and the time to each completion is printed."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("wait_r", long_src.limb_addr(long_src.count - 1) + 4 * long_src.n)
+        script.add("unit_wait", PROBE_AUT)
+        for qid in BESIDE_QUEUES:
+            script.add("doorbell", qid, 1, qid)
+        for qid in BESIDE_QUEUES:
+            script.add("span", qid, qid, 0, case.queues[qid].dr_base)
         script.add("unit_active", PROBE_AUT, ACTIVE_WITHIN)
         emit.finish(script, case, out)
 
@@ -219,6 +242,31 @@ def build(variant, seed):
         case.program = beside_program(src, 1)
         case.timeout = 400_000
         case.notes.append("LOAD and STORE job budget %d cycles" % minimum_budget(12, 4))
+
+    elif variant == "four_beside":
+        # DR-18: four queues' LOAD and STORE jobs beside long automorphism
+        # steps, which fill both sides, every transfer job at the default budget
+        mods = moduli(case, 12, 20)
+        src = case.limbs(12, mods)
+        dst = case.out_limbs(12, mods)
+        job = queue.job(log_n=12, region_slots=40, window=Case.window_of(dst),
+                        wdog_budget=COMPUTE_BUDGET)
+        previous = job.load(src, slot=0)
+        for number in range(20):
+            slot_in, slot_out = (0, 20) if number % 2 == 0 else (20, 0)
+            previous = aut.add(job, 20, 0, slot_in, slot_out, 2 * 4096 - 1, producer=previous)
+        job.store(dst, slot=0, producer=previous)
+        case.registers.append((spec.REG_WDOG_DEFAULT, minimum_budget(12, 4)))
+        for qid in BESIDE_QUEUES:
+            other = case.queue(qid, dr_size_log=2, cr_size_log=2)
+            small_src = case.limbs(12, mods[:4])
+            small_dst = case.out_limbs(12, mods[:4])
+            small = other.job(log_n=12, region_slots=4, window=Case.window_of(small_dst))
+            load = small.load(small_src, slot=0)
+            small.store(small_dst, slot=0, producer=load)
+        case.program = many_beside_program(src)
+        case.timeout = 600_000
+        case.notes.append("default budget %d cycles" % minimum_budget(12, 4))
 
     elif variant.startswith("rule"):
         validation(case, variant)

@@ -24,6 +24,15 @@ ABORT_BOUND = 64
 # cycles past the scaling pass before the accumulator lanes run
 SETUP_MARGIN = 200
 
+# the specification's smallest budget for a LOAD and STORE job of four limbs
+# of 2^12: the words in flight ahead of a limb's last beat, the longest memory
+# latency and 256 cycles
+BESIDE_BUDGET = max(4096 + 2048, 4 * (4096 + 16)) // 16 + 200 + 256
+# a budget no step of the long conversion job comes near
+COMPUTE_BUDGET = 1 << 20
+# the conversion step still reads rows when the other job completes
+ACTIVE_WITHIN = 64
+
 # constant RAM bits flipped by the testbench, data bits only
 ONE_BIT = 1 << 11
 TWO_BITS = (1 << 3) | (1 << 20)
@@ -192,6 +201,21 @@ def both_busy_program(src, dst_ranges, forced):
 # Validation: the rejected job, a good one, and one that depends on both
 # -----------------------------------------------------------------------------
 
+def ext_beside_program(store_queue):
+    """The other queue is rung once the conversion step reads its sources."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("unit_wait", PROBE_BCU)
+        script.add("doorbell", store_queue, 1, 1)
+        script.add("span", 1, store_queue, 0, case.queues[store_queue].dr_base)
+        script.add("unit_active", PROBE_BCU, ACTIVE_WITHIN)
+        emit.finish(script, case, out)
+
+    return program
+
+
 def validation(case, rule):
     moduli(case, 12, 4)
     queue = case.queue(0, dr_size_log=2, cr_size_log=2)
@@ -251,6 +275,23 @@ def build(variant, seed):
         moduli(case, 12, sources + targets)
         ext_job(case, queue, sources, targets)
         case.timeout = 600_000
+
+    elif variant == "store_beside_ext":
+        # another queue's LOAD and STORE beside a long conversion, twelve
+        # sources to sixteen targets, at the stated budget
+        moduli(case, 12, 12 + 16 + 4)
+        ext_job(case, queue, 12, 16, wdog_budget=COMPUTE_BUDGET)
+        other = case.queue(1, dr_size_log=2, cr_size_log=2)
+        small_mods = list(range(28, 32))
+        small_src = case.limbs(12, small_mods)
+        small_dst = case.out_limbs(12, small_mods)
+        small = other.job(log_n=12, region_slots=4, window=Case.window_of(small_dst),
+                          wdog_budget=BESIDE_BUDGET)
+        load = small.load(small_src, slot=0)
+        small.store(small_dst, slot=0, producer=load)
+        case.program = ext_beside_program(1)
+        case.timeout = 600_000
+        case.notes.append("LOAD and STORE job budget %d cycles" % BESIDE_BUDGET)
 
     elif variant == "rescale_qm1_4k":
         moduli(case, 12, 12, last=LARGEST_Q_2_17)

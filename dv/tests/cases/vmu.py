@@ -22,6 +22,24 @@ LANE_FORCE_CYCLES = 30
 # engine holds open)
 WDOG_BESIDE_COMPUTE = 4096 // 16 + 200 + 256
 
+# the specification's smallest budget beside forms that fill a side: the words
+# in flight ahead of a limb's last beat, the longest memory latency and 256
+LONGEST_LATENCY = 200
+BUDGET_MARGIN = 256
+STORE_WORDS_OPEN = 2048
+TRAILER_WORDS = 16
+LOAD_WORDS_IN_FLIGHT = 65536
+# a budget no step of the long compute job comes near
+COMPUTE_BUDGET = 1 << 20
+# transfer jobs beside one compute job, one queue each
+BESIDE_QUEUES = (1, 2, 3, 4)
+
+
+def stated_budget(log_n, load_limbs):
+    n = 1 << log_n
+    load_words = min(load_limbs * (n + TRAILER_WORDS), LOAD_WORDS_IN_FLIGHT)
+    return max(n + STORE_WORDS_OPEN, load_words) // 16 + LONGEST_LATENCY + BUDGET_MARGIN
+
 
 # -----------------------------------------------------------------------------
 # Operands
@@ -110,7 +128,7 @@ def mac_job(case, queue, log_n, mods, terms, loaded):
     return job
 
 
-def mac_key_job(case, queue, log_n, mods, digits, key_slots, keys=None):
+def mac_key_job(case, queue, log_n, mods, digits, key_slots, keys=None, **kwargs):
     """Digits loaded, then the key inner product and both results stored."""
     count = len(mods)
     digit_limbs = [operand(case, log_n, mods, d) for d in range(digits)]
@@ -119,7 +137,8 @@ def mac_key_job(case, queue, log_n, mods, digits, key_slots, keys=None):
     out2 = case.out_limbs(log_n, mods)
     slot_out = digits * count
     ring = slot_out + 2 * count
-    job = queue.job(log_n=log_n, region_slots=ring + key_slots, window=Case.window_of(out, out2))
+    job = queue.job(log_n=log_n, region_slots=ring + key_slots, window=Case.window_of(out, out2),
+                    **kwargs)
     for d in range(digits):
         job.load(digit_limbs[d], slot=d * count)
     step = vmu.mac_key(job, keys, 0, slot_out, slot_out + count, ring, key_slots, barrier=True)
@@ -153,14 +172,14 @@ def key_switch_job(case, queue, log_n, mods, key_slots):
     return job, keys
 
 
-def long_mul_job(case, queue, log_n, mods, repeats):
+def long_mul_job(case, queue, log_n, mods, repeats, **kwargs):
     """A times B, `repeats` times over in place, each product chained limb by
     limb on the one before, so the vector unit reads both operands without a break."""
     count = len(mods)
     a = operand(case, log_n, mods, 0)
     b = operand(case, log_n, mods, 1)
     out = case.out_limbs(log_n, mods)
-    job = queue.job(log_n=log_n, region_slots=2 * count, window=Case.window_of(out))
+    job = queue.job(log_n=log_n, region_slots=2 * count, window=Case.window_of(out), **kwargs)
     job.load(a, slot=0)
     load_b = job.load(b, slot=count, barrier=True)
     step = vmu.mul(job, count, mods[0], 0, count, 0, producer=load_b, sync_whole=True)
@@ -202,6 +221,39 @@ def beside_program(operand_b):
         script.add("wait_r", operand_b.limb_addr(operand_b.count - 1) + 4 * operand_b.n)
         script.add("idle", 200)
         script.add("doorbell", 1, 1, 1)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def key_beside_program(keys):
+    """The other queue is rung once the key stream of the inner product runs."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("wait_r", keys.addr)
+        script.add("idle", 200)
+        script.add("doorbell", 1, 1, 1)
+        script.add("span", 1, 1, 0, case.queues[1].dr_base)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def many_beside_program(operand_b):
+    """Every transfer queue is rung at once when the vector job has loaded its
+    operands, and the time to each completion is printed."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("wait_r", operand_b.limb_addr(operand_b.count - 1) + 4 * operand_b.n)
+        script.add("idle", 200)
+        for qid in BESIDE_QUEUES:
+            script.add("doorbell", qid, 1, qid)
+        for qid in BESIDE_QUEUES:
+            script.add("span", qid, qid, 0, case.queues[qid].dr_base)
         emit.finish(script, case, out)
 
     return program
@@ -439,6 +491,30 @@ def build(variant, seed):
         transfer_job(case, other, 12, moduli(case, 12, 4, first=10), WDOG_BESIDE_COMPUTE)
         case.program = beside_program(operand_b)
         case.timeout = 400_000
+
+    elif variant == "store_beside_mac_key":
+        # another queue's LOAD and STORE beside a long key inner product, three
+        # digits over ten limbs, at the stated budget
+        _, keys = mac_key_job(case, queue, 12, moduli(case, 12, 10), 3, 2,
+                              wdog_budget=COMPUTE_BUDGET)
+        other = case.queue(1, dr_size_log=2, cr_size_log=2)
+        transfer_job(case, other, 12, moduli(case, 12, 4, first=10), stated_budget(12, 4))
+        case.program = key_beside_program(keys)
+        case.timeout = 400_000
+        case.notes.append("LOAD and STORE job budget %d cycles" % stated_budget(12, 4))
+
+    elif variant == "four_beside_mul":
+        # DR-18: four queues' LOAD and STORE jobs beside eight products of
+        # sixteen limbs, every transfer job at the default budget
+        mods = moduli(case, 12, 16)
+        _, operand_b = long_mul_job(case, queue, 12, mods, 8, wdog_budget=COMPUTE_BUDGET)
+        case.registers.append((spec.REG_WDOG_DEFAULT, stated_budget(12, 4)))
+        shared = moduli(case, 12, 4, first=16)
+        for qid in BESIDE_QUEUES:
+            transfer_job(case, case.queue(qid, dr_size_log=2, cr_size_log=2), 12, shared, 0)
+        case.program = many_beside_program(operand_b)
+        case.timeout = 600_000
+        case.notes.append("default budget %d cycles" % stated_budget(12, 4))
 
     elif variant.startswith("perf_d"):
         # DR-3, DR-15: four limbs at 2^16, digits already loaded

@@ -29,6 +29,7 @@ module tb_vz_integrity;
   job_start_t                                 start;
   logic          [  NumJobs-1:0]              active;
   logic          [  NumJobs-1:0]              progress;
+  logic          [  NumJobs-1:0]              refused;
   logic          [  NumExec-1:0][NumJobs-1:0] busy;
   logic          [  NumJobs-1:0]              mask;
   close_req_t                                 creq;
@@ -50,6 +51,7 @@ module tb_vz_integrity;
     .job_start_i   (start),
     .job_active_i  (active),
     .job_progress_i(progress),
+    .xfer_refused_i(refused),
     .unit_busy_i   (busy),
     .abort_mask_o  (mask),
     .close_req_i   (creq),
@@ -376,7 +378,7 @@ module tb_vz_integrity;
         end
       end else if (m[j].st == MRun) begin
         if (progress[j]) nx[j].timer = 0;
-        else if (active[j] && (m[j].budget != 0)) nx[j].timer = m[j].timer + 1;
+        else if (active[j] && !refused[j] && (m[j].budget != 0)) nx[j].timer = m[j].timer + 1;
       end else if (m[j].st == MAbort) begin
         if (m[j].timer != 32'hffff_ffff) nx[j].timer = m[j].timer + 1;
       end else if (m[j].st == MRetire) begin
@@ -615,6 +617,7 @@ module tb_vz_integrity;
     rst_n    = 1'b0;
     idle_inputs();
     active = '0;
+    refused = '0;
     busy   = '0;
     repeat (3) @(posedge clk);
     #3;
@@ -928,6 +931,20 @@ module tb_vz_integrity;
     while (!mask[11] && (int'(cycle) - t0) < 40) tick();
     expect_true(mask[11] && (int'(cycle) - t0) == 3, "counting resumes after a pause");
     active[11] = 1'b0;
+    wait_outcome(11, 1'b1, 20, waited);
+    // refused transfer beats: those cycles neither count nor restart
+    start_job(11, 0, 6);
+    tick();
+    active[11] = 1'b1;
+    ticks(3);
+    refused[11] = 1'b1;
+    ticks(30);
+    expect_true(!mask[11], "refused cycles do not count");
+    refused[11] = 1'b0;
+    t0          = int'(cycle);
+    while (!mask[11] && (int'(cycle) - t0) < 40) tick();
+    expect_true(mask[11] && (int'(cycle) - t0) == 4, "counting resumes after refused cycles");
+    active[11] = 1'b0;
     ticks(200);
     expect_true(!mask[12], "queued job never timed out");
     close_job(12, 0);
@@ -1215,6 +1232,7 @@ module tb_vz_integrity;
       if (m[j].st == MRun && !mask[j]) begin
         if ($urandom_range(0, 9) == 0) active[j] = ~active[j];
         progress[j] = active[j] && ($urandom_range(0, 11) == 0);
+        refused[j]  = active[j] && ($urandom_range(0, 3) == 0);
         if ($urandom_range(0, 7) == 0) begin
           automatic int u = $urandom_range(0, NumExec - 1);
           busy[u][j] = ~busy[u][j];

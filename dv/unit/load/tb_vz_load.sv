@@ -39,6 +39,7 @@ module tb_vz_load;
   mod_rd_rsp_t                  mod_rsp;
   logic         [NumJobs-1:0]   abort_mask;
   logic         [NumJobs-1:0]   busy;
+  logic         [NumJobs-1:0]   refused;
   err_event_t                   err_event;
   desc_req_t                    desc_req;
   logic                         desc_req_ready;
@@ -90,6 +91,7 @@ module tb_vz_load;
     .const_beat_o     (const_beat),
     .spad_wr_req_o    (spad_req),
     .spad_wr_gnt_i    (spad_gnt),
+    .xfer_refused_o   (refused),
     .ar_o             (ar),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
@@ -738,6 +740,27 @@ module tb_vz_load;
   logic [SpadGroups-1:0] gnt_roll;
   bit                    ntt_beside;
   logic                  ntt_half;
+
+  // a job is reported refused only in the cycle after a group was refused,
+  // and only while it has work in the engine
+  logic               group_refused_q;
+  logic [NumJobs-1:0] busy_q;
+
+  always @(posedge clk) begin
+    group_refused_q <= spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0);
+    busy_q          <= busy;
+    if (rst_n && (refused != '0)) begin
+      check(group_refused_q, "refused job without a refused group");
+      check((refused & ~busy_q) == '0, "refused job without work");
+    end
+  end
+
+  function automatic logic [SpadGroups-1:0] refused_groups(input logic [NumBanks-1:0] en,
+                                                           input logic [SpadGroups-1:0] gnt);
+    for (int g = 0; g < SpadGroups; g++) begin
+      refused_groups[g] = en[g*BeatWords] && !gnt[g];
+    end
+  endfunction
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its writes
   // take one half of the banks (groups 0-3 or 4-7) in the order 0, 1, 1, 0.

@@ -36,6 +36,7 @@ module tb_vz_store;
   cpl_rsp_t                 cpl_rsp;
   spad_rd_req_t             spad_req;
   logic    [SpadGroups-1:0] spad_gnt;
+  logic    [NumJobs-1:0]    refused;
   spad_rd_rsp_t             spad_rsp;
   axi_ax_t [Ports-1:0]      aw;
   logic    [Ports-1:0]      aw_valid;
@@ -68,6 +69,7 @@ module tb_vz_store;
     .spad_rd_req_o   (spad_req),
     .spad_rd_gnt_i   (spad_gnt),
     .spad_rd_rsp_i   (spad_rsp),
+    .xfer_refused_o  (refused),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -192,6 +194,27 @@ module tb_vz_store;
   logic [NumBanks-1:0]                     sp_en  [3];
   logic [NumBanks-1:0][SpadRowW-1:0]       sp_row [3];
   logic [NumBanks-1:0]                     gnt_banks;
+
+  // a job is reported refused only in the cycle after a group was refused,
+  // and only while it has work in the engine
+  logic               group_refused_q;
+  logic [NumJobs-1:0] busy_q;
+
+  always @(posedge clk) begin
+    group_refused_q <= spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0);
+    busy_q          <= busy;
+    if (rst_n && (refused != '0)) begin
+      check(group_refused_q, "refused job without a refused group");
+      check((refused & ~busy_q) == '0, "refused job without work");
+    end
+  end
+
+  function automatic logic [SpadGroups-1:0] refused_groups(input logic [NumBanks-1:0] en,
+                                                           input logic [SpadGroups-1:0] gnt);
+    for (int g = 0; g < SpadGroups; g++) begin
+      refused_groups[g] = en[g*BeatWords] && !gnt[g];
+    end
+  endfunction
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its reads
   // take the even groups and the odd groups in alternate cycles.
