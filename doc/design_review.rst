@@ -222,8 +222,7 @@ through it, and each finding below was fixed in the architecture.
        about 78% of beats, and an aging bound of three cycles would have
        preempted the NTT.
      - The load write client writes any buffered beat whose banks are free,
-       and a request yields only to a beat that has lost seven cycles, longer
-       than the NTT holds a group.
+       and only requests that fill their side yield, so the NTT never does.
      - ``make perf-ntt24`` (perf:ntt24_load_store: NTT rate, load rate,
        store rate and longest beat wait printed), ``make test-load`` (read
        ports busy beside the NTT's write pattern)
@@ -240,19 +239,37 @@ through it, and each finding below was fixed in the architecture.
      - high
      - A long two-operand VMU step holds every read bank, so another
        queue's STORE makes no progress and its watchdog expires.
-     - Full-side requests yield one cycle in eight to waiting transfer
-       beats, and the specification states the smallest watchdog budget at
-       that share. The budget covers every word an engine holds in flight
-       ahead of a limb's last beat: the store engine's open bursts and, beside
-       forms that fill the write side, every burst of the LOAD step up to the
-       load engine's trackers, because the memory may return them in any
-       order.
+     - A request that fills its side yields the side once a transfer beat
+       has lost seven cycles, for a share of eight beats, for at most four
+       cycles or until no beat is presented, and the specification states
+       the smallest watchdog budget. The budget covers every word an engine
+       holds in flight ahead of a limb's last beat: the store engine's open
+       bursts and, beside forms that fill the write side, every burst of the
+       LOAD step up to the load engine's trackers, because the memory may
+       return them in any order.
      - ``make test-top`` (aut:store_beside, another queue's four-limb LOAD
        and STORE beside automorphism steps at the specification's smallest
-       budget of 1,484 cycles at 2^12, and vmu:store_beside_mul, the same
-       beside chained VMU_MUL steps at 712 cycles, below the stated 840),
-       ``make test-spad`` (full-side phases), ``make formal`` (spad_arb
-       share property)
+       budget of 1,484 cycles at 2^12, vmu:store_beside_mul, the same beside
+       chained VMU_MUL steps at 712 cycles, below the stated 840,
+       vmu:store_beside_mac_key beside a key inner product and
+       bcu:store_beside_ext beside BCU_EXT, both at 1,484 cycles),
+       ``make test-spad`` (full-side phases, eight beats per yield),
+       ``make formal`` (spad_arb transfer wait and partial-request
+       properties)
+   * - DR-18
+     - high
+     - A two-operand VMU add over 24 limbs at 2^16 fills the read side while
+       four other jobs each hold a STORE. The yielded beats are split four
+       ways, each job needs about four times the stated budget per limb,
+       and healthy jobs retire FAULT after their retries.
+     - Yielded beats are shared among the streams of each transfer client
+       in rotation, and the watchdog does not count a cycle in which one of
+       the job's transfer beats was presented and refused.
+     - ``make test-top`` (vmu:four_beside_mul and aut:four_beside, four
+       queues' LOAD and STORE jobs beside chained VMU_MUL steps and beside
+       automorphism steps, all at WDOG_DEFAULT set to the stated 1,484
+       cycles), ``make test-integrity`` (refused cycles neither count nor
+       restart the watchdog)
    * - DR-17
      - high
      - A client write to the scrub row in the RAM cycle of the scrub read

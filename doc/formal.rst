@@ -135,15 +135,18 @@ together.
      - (A1)
    * - A4
      - Arbiter: a compute request is refused only while blocked, for another
-       compute grant on one of its banks, or while it yields to a transfer
-       beat of one of its groups that has lost seven cycles.
+       compute grant on one of its banks, or, when it fills its side, in a
+       cycle in which a transfer beat has lost seven cycles or in the three
+       unblocked cycles after one. A request that does not fill its side is
+       refused only while blocked or for another compute grant.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A5
-     - Arbiter: a transfer beat loses at most seven unblocked cycles in a
-       row, whichever compute requests are presented.
+     - Arbiter: a transfer beat loses at most eleven unblocked cycles in a
+       row when the requests that do not fill the side leave each group free
+       at least once in every five unblocked cycles, as the NTT does.
      - abc pdr
      - unbounded
      - pass

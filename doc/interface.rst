@@ -1482,8 +1482,11 @@ The watchdog counts the cycles in which a step of the job is running without
 the job finishing a limb, restarting at every limb finished. A step is
 running from its start until its last limb finishes, except while it waits
 for its producer's next limb, so time spent queued behind other jobs does
-not count. Reaching the budget (WDOG_BUDGET or
-WDOG_DEFAULT) is an uncorrected error (cause WATCHDOG).
+not count. A cycle in which a transfer beat of the job was presented to the
+scratchpad and refused does not count either, because the beat lost that
+cycle to another tenant's compute request or to another job's beat ahead of
+it. Reaching the budget (WDOG_BUDGET or WDOG_DEFAULT) is an uncorrected
+error (cause WATCHDOG).
 
 Fault records
 -------------
@@ -1580,8 +1583,9 @@ resource.
    * - scratchpad clients on one bank in one cycle
      - compute requests are granted first, whole, in rotating priority; a
        transfer beat takes its group when no granted compute request uses
-       it; a request that uses the group of a beat that has lost seven
-       cycles yields (section `Scratchpad clients`_)
+       it; a request that fills its side yields that side to the transfer
+       client for a share of eight beats once a beat has lost seven cycles
+       (section `Scratchpad clients`_)
    * - error events of several units in one cycle
      - all are taken; the one from the lowest unit number is the cause
        reported
@@ -1679,32 +1683,46 @@ Arbitration runs in three steps in every cycle.
    it shares a bank.
 2. A transfer beat is granted when no granted compute request, the scrub
    write-back included, uses any bank of its group.
-3. A compute request that uses any bank of a group is held back in any
-   cycle in which a transfer beat of that group has lost seven unblocked
-   cycles in a row, whichever compute requests held the group. Every request
-   left in the arbitration then misses the group, so by step 2 the beat is
-   granted in its next unblocked cycle. Full-side forms (the AUT, the one-
-   and two-operand VMU forms, multiply-accumulate from slots) use every
-   group and therefore leave the transfers one cycle in every eight, in
-   which the transfers can take all eight groups. The NTT, whose requests
-   cover 64 banks, holds a group at most four cycles in a row, so beside
-   transfers alone it never loses a cycle to a transfer.
+3. While the side is yielded, compute requests that fill every bank of the
+   side are left out of step 1. Requests that do not fill the side are never
+   left out, so the NTT, the BCU, the two-operand VMU writes and the scrub
+   write-back never lose a cycle to a transfer.
+
+A side yields once a transfer beat on it has lost seven unblocked cycles in a
+row. It stays yielded until the transfer client has taken eight beats on it
+since the yield began, or has no beat presented, or four cycles have passed,
+whichever comes first. The share is counted in beats because the beats
+presented in one cycle often fall into fewer than eight groups. A beat that
+is still waiting past seven cycles when the yield ends has lost every
+yielded cycle to requests that do not fill the side, and the side yields
+again at once until that beat is granted. A request fills its side when it
+enables all 128 banks. The AUT, the one- and two-operand VMU reads, the
+one-operand VMU writes, the row reads of the key inner product and
+multiply-accumulate from slots present such requests. The yield constants are ``SpadYieldAfter``
+(7), ``SpadYieldBeats`` (8) and ``SpadYieldTurns`` (4) in ``vz_pkg``.
 
 A forced scrub slot blocks the read side for one cycle, and the clear sweep
-blocks both sides. A compute client keeps an ungranted request presented or
-replaces it, and a request held valid is granted within NumClients+2 cycles
-that are neither blocked nor yielded. A transfer client keeps a beat
-presented until it is granted. The load engine's write client fills every
-group with room from any beat held in its four skid buffers, taking each
-port's oldest beats first and at most two per port in a cycle, so the beats
-of a limb land in any order.
-The store engine reads the beats of its two open bursts per port in any
-order and sends W beats in burst order.
+blocks both sides. Blocked cycles count neither as lost cycles nor as yielded
+cycles. A compute client keeps an ungranted request presented or replaces
+it, and a request held valid is granted within NumClients+2 cycles that are
+neither blocked nor yielded. A transfer client keeps a beat presented until
+it is granted.
+
+The transfer clients share the yielded beats among their streams in
+rotation. The store engine's read client holds one beat per group and, when
+that beat is granted, refills the group from the ports in rotating order, so
+the four ports take turns in every group. The load engine's write client
+holds two beats per group and fills every group with room from any beat in
+its four skid buffers, visiting the ports in an order that rotates every
+cycle and taking each port's oldest beats first, at most two per port in a
+cycle. The beats of a limb therefore land in any order. The store engine
+reads the beats of its two open bursts per port in any order and sends W
+beats in burst order.
 
 Beside the NTT both transfer clients move 64 words per cycle. The longest
 wait of a transfer beat, from the cycle it is first presented to its grant
 and not counting blocked cycles, is listed below. The scratchpad asserts a
-wait of at most 16 cycles for every mix of compute clients in the build.
+wait of at most 11 cycles.
 
 .. list-table:: Longest wait of a transfer beat
    :header-rows: 1
@@ -1718,26 +1736,37 @@ wait of at most 16 cycles for every mix of compute clients in the build.
    * - full-side form (AUT, VMU)
      - 7 cycles
      - 7 cycles
-   * - any other mix (BCU, scrub write-back, several units)
-     - 7 cycles
-     - 7 cycles
+   * - full-side form and the NTT
+     - 11 cycles
+     - 11 cycles
 
-At the share of one cycle in eight each transfer client moves 128 words every
-eight cycles, and a limb finishes only when the words its engine reads or
-writes ahead of the limb's last beat have also passed. The store engine holds
-at most two 1 KiB bursts open per port, so beside a full-side form a STORE
-limb of N words needs (N + 2,048)/16 cycles of scratchpad access. The load
-engine spreads its share over every burst it has in flight, and the memory
-may return those bursts in any order, so the first limb of a LOAD can finish
-only after every word in flight has landed. A LOAD step of k limbs holds at
-most k(N + 16) words in flight (each limb with its 16-word trailer), and its
-64 trackers per port hold at most 65,536 words, one limb at 2^16. The
-smallest watchdog budget of a job whose transfers run beside full-side forms
-is therefore listed below, where L is the longest memory latency (AR to the
-last R beat of a burst, or the last W beat to B) and k is the number of limbs
-of the job's largest LOAD step. The two-operand VMU forms write half rows, so
-beside them the load writes in the banks left free and its term does not
-apply.
+Other mixes of requests that do not fill a side (the NTT beside the BCU, or
+the BCU beside the two-operand VMU writes) are not bounded by the
+arbitration, because those requests are never held back. A beat then waits
+until the requests leave its group free.
+
+A full-side form beside a waiting transfer keeps at least seven of every
+eleven unblocked cycles. When the transfer client presents all eight groups
+at the yield it takes them in one cycle, so the form keeps seven cycles in
+eight. Each transfer client moves at least 128 words every eleven cycles.
+
+The smallest watchdog budget of a job whose transfers run beside full-side
+forms follows from the counting rule. Cycles in which a beat of the job is
+presented and refused do not count, so the count covers the cycles in which
+beats of the job are granted, at most one per beat, and the cycles in which
+none of its beats is presented. A limb finishes only when the words its
+engine moves ahead of the limb's last beat have also passed. The store
+engine holds at most two 1 KiB bursts open per port, so a STORE limb of N
+words needs at most (N + 2,048)/16 counted cycles of scratchpad access. The
+load engine spreads its grants over every burst it has in flight, and the
+memory may return those bursts in any order, so the first limb of a LOAD can
+finish only after every word in flight has landed. A LOAD step of k limbs
+holds at most k(N + 16) words in flight (each limb with its 16-word trailer),
+and its 64 trackers per port hold at most 65,536 words, one limb at 2^16.
+The budget is listed below, where L is the longest memory latency (AR to the
+last R beat of a burst, or the last W beat to B) and k is the number of
+limbs of the job's largest LOAD step. The default budget of a job beside
+full-side forms is the larger row, which also covers the read side alone.
 
 .. list-table:: Smallest watchdog budget beside full-side forms
    :header-rows: 1
@@ -1751,6 +1780,12 @@ apply.
    * - both sides (AUT, one-operand VMU forms, multiply-accumulate from slots)
      - max(N + 2,048, min(k(N + 16), 65,536))/16 + L + 256
      - 1,484 at 2^12 with k = 4, 4,680 at 2^16
+
+Other jobs whose transfers share the yielded beats add nothing to the count
+while a beat of the job is presented in its group. A beat that waits in a
+skid buffer of the load engine or in a port buffer of the store engine behind
+other jobs' beats is not presented, and those cycles count against the margin
+of 256 cycles.
 
 Compute read data returns in ``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3)
 cycles after the grant, per bank, with ``poison`` set on a double error.
@@ -1770,6 +1805,25 @@ uncorrected error of the entry's attempt until the entry restarts or
 retires. Units stop starting work of a masked entry within the abort bound,
 drop its queued commands and release ``busy[j]`` when it has left their
 pipelines.
+
+The load and store engines each drive ``xfer_refused[j]``, listed below. The
+integrity unit takes the OR of the two vectors and does not count a cycle in
+which it is set against the watchdog of entry j. The vector is registered in
+the engines, so it follows the refusal by one cycle, which shifts the cycles
+left out of the count but not their number.
+
+.. list-table:: Refused transfer beats
+   :header-rows: 1
+
+   * - Engine
+     - ``xfer_refused[j]`` is set in the cycle after
+   * - load
+     - a group head of the write client held a beat of entry j (a LOAD limb
+       of the entry's context, or key material of the entry) and its group
+       was not granted
+   * - store
+     - a group of the read client presented a beat of a burst of entry j and
+       was not granted
 
 The command processor pulses ``job_start_t`` when an attempt starts (entry,
 attempt, queue, ring index, tag, watchdog budget), drives ``job_active[j]``

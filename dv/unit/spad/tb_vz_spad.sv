@@ -548,6 +548,8 @@ module tb_vz_spad;
   int               xr_wait   [Groups];
   int               xw_wait   [Groups];
   int               max_xr_wait;
+  int               yield_count;
+  int               yield_share;
   int               max_xw_wait;
   int               xr_beats;
   int               xw_beats;
@@ -601,6 +603,15 @@ module tb_vz_spad;
         end
       end
       return;
+    end
+    // closed yields and their beats, as the sides count them
+    if (u_spad.rd_yield_done) begin
+      yield_count++;
+      yield_share += int'(u_spad.rd_yield_beats);
+    end
+    if (u_spad.wr_yield_done) begin
+      yield_count++;
+      yield_share += int'(u_spad.wr_yield_beats);
     end
     for (int g = 0; g < Groups; g++) begin
       check(!xr_gnt[g] || xr_active[g], "transfer read grant without a beat");
@@ -1499,6 +1510,8 @@ module tb_vz_spad;
     xr_beats    = 0;
     xw_beats    = 0;
     yields      = 0;
+    yield_count = 0;
+    yield_share = 0;
     xr_on       = 1'b1;
     xw_on       = 1'b1;
     xfer_pct    = 100;
@@ -1537,6 +1550,8 @@ module tb_vz_spad;
             full_wr * 8 >= (cyc - start) * 7 - 8 && full_wr * 8 <= (cyc - start) * 7 + 8,
             {name, ": full sides keep seven cycles in eight"});
       check(xr_rate > 0.99 && xw_rate > 0.99, {name, ": transfers take all groups when yielded"});
+      check(yield_count == 0 || yield_share == 8 * yield_count, $sformatf(
+            "%s: %0d yields gave %0d beats, eight each expected", name, yield_count, yield_share));
     end
     ntt_on  = 1'b0;
     full_on = 1'b0;
@@ -1651,6 +1666,8 @@ module tb_vz_spad;
     dir_req         = '0;
     full_wr_gnt     = 0;
     yields          = 0;
+    yield_count     = 0;
+    yield_share     = 0;
     max_backoff     = 0;
     row_lo          = 0;
     row_span        = Rows;
@@ -1708,7 +1725,8 @@ module tb_vz_spad;
     phase_rate();
     phase_shaped("beside NTT", 1'b1, 1'b0, 4096, 1, 2);
     phase_shaped("beside full sides", 1'b0, 1'b1, 4096, 7, 7);
-    phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, 16, 16);
+    phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, SpadYieldAfter + SpadYieldTurns,
+                 SpadYieldAfter + SpadYieldTurns);
     phase_starve();
     phase_scrub_idle();
     phase_scrub_forced();

@@ -1,77 +1,0 @@
-# =============================================================================
-# M58.eqy : side arbiter, lost-count register loop run one past SpadGroups
-# =============================================================================
-
-# Both sides of the scratchpad in the top level: the read side (4 compute
-# clients) and the write side (4 compute clients and the scrub write-back),
-# side by side under a wrapper. The gate is build/eqy/M58/gate.sv, made by
-# eqy.mk from the table row.
-# Every x the front end makes, such as an out-of-range read, becomes a free
-# value in each cycle, on both sides, so a proof holds whatever a simulator
-# or a synthesis tool returns for such a read.
-
-[gold]
-read_slang --ignore-assertions -G NumClients=4 rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv rtl/spad/vz_spad_side.sv --top vz_spad_side
-rename vz_spad_side vz_spad_side_rd
-read_slang --ignore-assertions -G NumClients=5 rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv rtl/spad/vz_spad_side.sv --top vz_spad_side
-rename vz_spad_side vz_spad_side_wr
-read_verilog -sv <<EOT
-module m34_top (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         rd_block_i,
-  input  logic [  3:0] rd_valid_i,
-  input  logic [511:0] rd_en_i,
-  output logic [  3:0] rd_gnt_o,
-  input  logic         rd_xfer_valid_i,
-  input  logic [127:0] rd_xfer_en_i,
-  output logic [  7:0] rd_xfer_gnt_o,
-  input  logic         wr_block_i,
-  input  logic [  4:0] wr_valid_i,
-  input  logic [639:0] wr_en_i,
-  output logic [  4:0] wr_gnt_o,
-  input  logic         wr_xfer_valid_i,
-  input  logic [127:0] wr_xfer_en_i,
-  output logic [  7:0] wr_xfer_gnt_o
-);
-  vz_spad_side_rd u_rd (.clk_i(clk_i), .rst_ni(rst_ni), .block_i(rd_block_i), .valid_i(rd_valid_i), .en_i(rd_en_i), .gnt_o(rd_gnt_o), .xfer_valid_i(rd_xfer_valid_i), .xfer_en_i(rd_xfer_en_i), .xfer_gnt_o(rd_xfer_gnt_o));
-  vz_spad_side_wr u_wr (.clk_i(clk_i), .rst_ni(rst_ni), .block_i(wr_block_i), .valid_i(wr_valid_i), .en_i(wr_en_i), .gnt_o(wr_gnt_o), .xfer_valid_i(wr_xfer_valid_i), .xfer_en_i(wr_xfer_en_i), .xfer_gnt_o(wr_xfer_gnt_o));
-endmodule
-EOT
-setundef -anyseq
-prep -top m34_top
-
-[gate]
-read_slang --ignore-assertions -G NumClients=4 rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv build/eqy/M58/gate.sv --top vz_spad_side
-rename vz_spad_side vz_spad_side_rd
-read_slang --ignore-assertions -G NumClients=5 rtl/pkg/vz_pkg.sv rtl/spad/vz_spad_arb.sv build/eqy/M58/gate.sv --top vz_spad_side
-rename vz_spad_side vz_spad_side_wr
-read_verilog -sv <<EOT
-module m34_top (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         rd_block_i,
-  input  logic [  3:0] rd_valid_i,
-  input  logic [511:0] rd_en_i,
-  output logic [  3:0] rd_gnt_o,
-  input  logic         rd_xfer_valid_i,
-  input  logic [127:0] rd_xfer_en_i,
-  output logic [  7:0] rd_xfer_gnt_o,
-  input  logic         wr_block_i,
-  input  logic [  4:0] wr_valid_i,
-  input  logic [639:0] wr_en_i,
-  output logic [  4:0] wr_gnt_o,
-  input  logic         wr_xfer_valid_i,
-  input  logic [127:0] wr_xfer_en_i,
-  output logic [  7:0] wr_xfer_gnt_o
-);
-  vz_spad_side_rd u_rd (.clk_i(clk_i), .rst_ni(rst_ni), .block_i(rd_block_i), .valid_i(rd_valid_i), .en_i(rd_en_i), .gnt_o(rd_gnt_o), .xfer_valid_i(rd_xfer_valid_i), .xfer_en_i(rd_xfer_en_i), .xfer_gnt_o(rd_xfer_gnt_o));
-  vz_spad_side_wr u_wr (.clk_i(clk_i), .rst_ni(rst_ni), .block_i(wr_block_i), .valid_i(wr_valid_i), .en_i(wr_en_i), .gnt_o(wr_gnt_o), .xfer_valid_i(wr_xfer_valid_i), .xfer_en_i(wr_xfer_en_i), .xfer_gnt_o(wr_xfer_gnt_o));
-endmodule
-EOT
-setundef -anyseq
-prep -top m34_top
-
-[strategy sat]
-use sat
-depth 5
