@@ -932,6 +932,7 @@ module tb_vz_integrity;
     expect_true(mask[11] && (int'(cycle) - t0) == 3, "counting resumes after a pause");
     active[11] = 1'b0;
     wait_outcome(11, 1'b1, 20, waited);
+    ticks(4);
     // refused transfer beats: those cycles neither count nor restart
     start_job(11, 0, 6);
     tick();

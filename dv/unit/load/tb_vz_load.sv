@@ -743,15 +743,15 @@ module tb_vz_load;
 
   // a job is reported refused only in the cycle after a group was refused,
   // and only while it has work in the engine
-  logic               group_refused_q;
-  logic [NumJobs-1:0] busy_q;
+  logic               refused_group_q;
+  logic [NumJobs-1:0] refused_busy_q;
 
   always @(posedge clk) begin
-    group_refused_q <= spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0);
-    busy_q          <= busy;
+    refused_group_q <= spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0);
+    refused_busy_q  <= busy;
     if (rst_n && (refused != '0)) begin
-      check(group_refused_q, "refused job without a refused group");
-      check((refused & ~busy_q) == '0, "refused job without work");
+      check(refused_group_q, "refused job without a refused group");
+      check((refused & ~refused_busy_q) == '0, "refused job without work");
     end
   end
 

@@ -114,7 +114,9 @@ measured-results table below, each with the target that produced it.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
   take the bank groups left free, chosen from every buffered beat, and a
-  compute request that fills a side yields it one cycle in eight.
+  compute request that fills a side yields it for a share of eight beats
+  once a beat has lost seven cycles. A job's watchdog does not count cycles
+  in which one of its transfer beats was refused.
 * NTT unit with 64 constant-geometry butterflies in two columns, forward and
   inverse negacyclic transforms from 2^12 to 2^16, twiddles from per-modulus
   SECDED seed tables, and the sum check.
