@@ -587,16 +587,19 @@ module vz_load
   // Refused beats by job
   // ===========================================================================
 
-  // a group head that was presented and not granted, registered
+  // A group head that was presented and not granted, registered. The key
+  // stream's job is held past the stream's end, because the status fields
+  // read zero once it closes while its last beats may still wait in a group.
   logic [NumJobs-1:0] refused_d;
   logic [NumJobs-1:0] refused_q;
+  logic [JobW-1:0]    key_job_q;
 
   always_comb begin
     refused_d = '0;
     for (int g = 0; g < NumGroups; g++) begin
       if (spad_wr_req_o.en[g*BeatWords] && !spad_wr_gnt_i[g]) begin
         if (wr_tag[g][WrTagW-1]) begin
-          refused_d[key_stat_o.job] = 1'b1;
+          refused_d[key_job_q] = 1'b1;
         end else begin
           refused_d[ctx_step[wr_tag[g][EntryW-1:WinW]].job] = 1'b1;
         end
@@ -607,8 +610,12 @@ module vz_load
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refused_q <= '0;
+      key_job_q <= '0;
     end else begin
       refused_q <= refused_d;
+      if (key_stat_o.valid) begin
+        key_job_q <= key_stat_o.job;
+      end
     end
   end
 

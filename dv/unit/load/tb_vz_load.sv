@@ -751,7 +751,8 @@ module tb_vz_load;
     refused_busy_q  <= busy;
     if (rst_n && (refused != '0)) begin
       check(refused_group_q, "refused job without a refused group");
-      check((refused & ~refused_busy_q) == '0, "refused job without work");
+      check((refused & ~refused_busy_q) == '0, $sformatf(
+            "refused jobs %h without work (busy %h)", refused, refused_busy_q));
     end
   end
 
