@@ -117,7 +117,7 @@ together.
      - abc pdr
      - unbounded
      - pass
-     - 3 to 10 s per size
+     - 7 to 15 s per size
    * - A2
      - Arbiter: a grant goes only to a valid request or a presented group,
        and none while blocked.

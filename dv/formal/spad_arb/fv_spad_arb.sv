@@ -250,8 +250,10 @@ module fv_spad_arb
               en_i[c][g*BeatWords+:BeatWords] = '0;
             end
           end
-          if (en_i[c] == '0) begin
-            en_i[c][BeatWords*($urandom_range(1) + 2)] = 1'b1;
+          for (int g = SpadGroups - 1; g >= 0; g--) begin
+            if (en_i[c] == '0 && !closed[g]) begin
+              en_i[c][g*BeatWords] = 1'b1;
+            end
           end
         end
       end

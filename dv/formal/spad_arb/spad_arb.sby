@@ -12,7 +12,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 10
+cover: depth 14
 
 [engines]
 prove: abc pdr
