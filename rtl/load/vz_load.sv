@@ -584,24 +584,33 @@ module vz_load
   );
 
   // ===========================================================================
-  // Refused beats by job
+  // Beats waiting for the scratchpad, by job
   // ===========================================================================
 
-  // A group head that was presented and not granted, registered. The key
-  // stream's job is held past the stream's end, because the status fields
-  // read zero once it closes while its last beats may still wait in a group.
+  // A job waits on the scratchpad while a group head of it is presented and
+  // refused or a beat of it sits in a skid buffer, queued behind other
+  // tenants' beats. The key stream's job is held past the stream's end,
+  // because the status fields read zero once it closes while its last beats
+  // may still wait in a group.
   logic [NumJobs-1:0] refused_d;
   logic [NumJobs-1:0] refused_q;
   logic [JobW-1:0]    key_job_q;
+
+  function automatic logic [JobW-1:0] tag_job(input logic [WrTagW-1:0] tag);
+    return tag[WrTagW-1] ? key_job_q : ctx_step[tag[EntryW-1:WinW]].job;
+  endfunction
 
   always_comb begin
     refused_d = '0;
     for (int g = 0; g < NumGroups; g++) begin
       if (spad_wr_req_o.en[g*BeatWords] && !spad_wr_gnt_i[g]) begin
-        if (wr_tag[g][WrTagW-1]) begin
-          refused_d[key_job_q] = 1'b1;
-        end else begin
-          refused_d[ctx_step[wr_tag[g][EntryW-1:WinW]].job] = 1'b1;
+        refused_d[tag_job(wr_tag[g])] = 1'b1;
+      end
+    end
+    for (int p = 0; p < AxiPorts; p++) begin
+      for (int e = 0; e < SkidDepth; e++) begin
+        if (skid_valid[p][e] && !skid_beat[p][e].desc) begin
+          refused_d[tag_job(skid_beat[p][e].entry)] = 1'b1;
         end
       end
     end

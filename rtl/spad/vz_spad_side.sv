@@ -58,14 +58,17 @@ module vz_spad_side
   // ===========================================================================
 
   // Only requests that fill the side are held back. A yield opens when a beat
-  // has lost SpadYieldAfter unblocked cycles in a row and closes once the
-  // transfer client has taken SpadYieldBeats beats, has no beat left or has
-  // had SpadYieldTurns cycles. A beat that is still aged when the yield closes
+  // has lost SpadYieldAfter unblocked cycles in a row. It closes once the
+  // transfer client has taken SpadYieldBeats beats and no aged beat waits, has
+  // no beat left, or has had SpadYieldTurns cycles. An aged beat still waiting
   // lost every yielded cycle to a request that does not fill the side, so the
-  // side stays yielded until that request lets the group go.
+  // yield holds on for it up to the turn limit. One unyielded cycle follows
+  // every yield that ran out, so a form that fills the side is never held back
+  // for more than SpadYieldTurns cycles in a row.
   logic [SpadGroups-1:0][LostW-1:0] lost_q;
   logic [SpadGroups-1:0]            aged;
   logic                             open_q;
+  logic                             rest_q;
   logic [     TurnW-1:0]            turns_q;
   logic [    ShareW-1:0]            share_q;
   logic                             yielded;
@@ -76,7 +79,7 @@ module vz_spad_side
     for (int g = 0; g < SpadGroups; g++) begin
       aged[g] = xfer_group[g] && (lost_q[g] == LostW'(SpadYieldAfter));
     end
-    yielded = !block_i && presentable && (open_q || (aged != '0));
+    yielded = !block_i && !rest_q && presentable && (open_q || (aged != '0));
     for (int c = 0; c < NumClients; c++) begin
       yield[c]     = yielded && valid_i[c] && full[c];
       arb_valid[c] = valid_i[c] && !yield[c];
@@ -136,15 +139,21 @@ module vz_spad_side
   logic [ShareW-1:0] share_d;
   logic [ TurnW-1:0] turns_d;
   logic              open_d;
+  logic              rest_d;
+  logic              aged_left;
 
   always_comb begin
-    share_d = open_q ? share_q : '0;
-    turns_d = open_q ? turns_q : '0;
-    open_d  = open_q;
+    aged_left = ((aged & ~xfer_gnt_o) != '0);
+    share_d   = open_q ? share_q : '0;
+    turns_d   = open_q ? turns_q : '0;
+    open_d    = open_q;
+    rest_d    = rest_q && block_i;
     if (yielded) begin
       share_d = share_d + ShareW'($countones(xfer_gnt_o));
       turns_d = turns_d + 1'b1;
-      open_d  = (share_d < ShareW'(SpadYieldBeats)) && (turns_d < TurnW'(SpadYieldTurns));
+      open_d  = ((share_d < ShareW'(SpadYieldBeats)) || aged_left) &&
+                (turns_d < TurnW'(SpadYieldTurns));
+      rest_d  = !open_d;
     end else if (!block_i) begin
       open_d = 1'b0;
     end
@@ -154,11 +163,13 @@ module vz_spad_side
     if (!rst_ni) begin
       lost_q  <= '0;
       open_q  <= 1'b0;
+      rest_q  <= 1'b0;
       turns_q <= '0;
       share_q <= '0;
     end else begin
       lost_q  <= lost_d;
       open_q  <= open_d;
+      rest_q  <= rest_d;
       turns_q <= turns_d;
       share_q <= share_d;
     end
@@ -201,8 +212,25 @@ module vz_spad_side
   a_yield_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) yielded |-> (gnt_o & full) == '0);
   a_yield_turns :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    open_q |-> (turns_q < TurnW'(SpadYieldTurns)) && (share_q < ShareW'(SpadYieldBeats)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> turns_q < TurnW'(SpadYieldTurns));
+  a_yield_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rest_q |-> !yielded);
+
+  // yielded cycles in a row, blocked cycles left out
+  int unsigned yield_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yield_run_q <= 0;
+    end else if (yielded) begin
+      yield_run_q <= yield_run_q + 1;
+    end else if (!block_i) begin
+      yield_run_q <= 0;
+    end
+  end
+
+  a_yield_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) yield_run_q <= SpadYieldTurns);
 
   // compute waits count neither blocked cycles nor yields
   int unsigned cmp_wait_q[NumClients];

@@ -25,7 +25,7 @@ module vz_store_rdsched
   output logic      [SpadGroups-1:0][AxiDataW-1:0]         land_data_o,
   output logic      [SpadGroups-1:0]                       land_poison_o,
 
-  // jobs with a beat presented and refused in the cycle before
+  // jobs with a beat waiting for the scratchpad in the cycle before
   output logic      [NumJobs-1:0]                          refused_o
 );
 
@@ -111,7 +111,10 @@ module vz_store_rdsched
   // Refused beats by job
   // ===========================================================================
 
-  // registered to keep the grant off the watchdog path
+  // A job waits on the scratchpad while a group presents a beat of it and is
+  // refused, or a port offers a beat of it that the group does not take, queued
+  // behind another port's beat. Registered to keep the grant off the watchdog
+  // path.
   logic [NumJobs-1:0] refused_d;
   logic [NumJobs-1:0] refused_q;
 
@@ -120,6 +123,11 @@ module vz_store_rdsched
     for (int g = 0; g < SpadGroups; g++) begin
       if (slot_valid_q[g] && !spad_rd_gnt_i[g]) begin
         refused_d[slot_job_q[g]] = 1'b1;
+      end
+      for (int p = 0; p < AxiPorts; p++) begin
+        if (rd_valid_i[p][g] && !rd_take_o[p][g]) begin
+          refused_d[rd_req_i[p][g].job] = 1'b1;
+        end
       end
     end
   end

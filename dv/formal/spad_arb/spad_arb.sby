@@ -12,7 +12,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 14
+cover: depth 18
 
 [engines]
 prove: abc pdr

@@ -245,17 +245,18 @@ def build(variant, seed):
 
     elif variant == "four_beside":
         # DR-18: four queues' LOAD and STORE jobs beside long automorphism
-        # steps, which fill both sides, every transfer job at the default budget
-        mods = moduli(case, 12, 20)
+        # steps, which fill both sides, every transfer job at the default
+        # budget; the long job keeps to the step limit and leaves 16 slots
+        mods = moduli(case, 12, 24)
         src = case.limbs(12, mods)
         dst = case.out_limbs(12, mods)
-        job = queue.job(log_n=12, region_slots=40, window=Case.window_of(dst),
+        job = queue.job(log_n=12, region_slots=48, window=Case.window_of(dst),
                         wdog_budget=COMPUTE_BUDGET)
         previous = job.load(src, slot=0)
-        for number in range(20):
-            slot_in, slot_out = (0, 20) if number % 2 == 0 else (20, 0)
-            previous = aut.add(job, 20, 0, slot_in, slot_out, 2 * 4096 - 1, producer=previous)
-        job.store(dst, slot=0, producer=previous)
+        for number in range(spec.MAX_STEPS - 2):
+            slot_in, slot_out = (0, 24) if number % 2 == 0 else (24, 0)
+            previous = aut.add(job, 24, 0, slot_in, slot_out, 2 * 4096 - 1, producer=previous)
+        job.store(dst, slot=24, producer=previous)
         case.registers.append((spec.REG_WDOG_DEFAULT, minimum_budget(12, 4)))
         for qid in BESIDE_QUEUES:
             other = case.queue(qid, dr_size_log=2, cr_size_log=2)

@@ -32,6 +32,10 @@ BESIDE_BUDGET = max(4096 + 2048, 4 * (4096 + 16)) // 16 + 200 + 256
 COMPUTE_BUDGET = 1 << 20
 # the conversion step still reads rows when the other job completes
 ACTIVE_WITHIN = 64
+# the long conversion beside the transfer job, 384 limb products that outlast
+# the transfer job about twice over, in 60 of the 64 slots
+EXT_SOURCES = 16
+EXT_TARGETS = 24
 
 # constant RAM bits flipped by the testbench, data bits only
 ONE_BIT = 1 << 11
@@ -277,12 +281,13 @@ def build(variant, seed):
         case.timeout = 600_000
 
     elif variant == "store_beside_ext":
-        # another queue's LOAD and STORE beside a long conversion, twelve
-        # sources to sixteen targets, at the stated budget
-        moduli(case, 12, 12 + 16 + 4)
-        ext_job(case, queue, 12, 16, wdog_budget=COMPUTE_BUDGET)
+        # another queue's LOAD and STORE beside a long conversion, sixteen
+        # sources to twenty-four targets, at the stated budget
+        moduli(case, 12, EXT_SOURCES + EXT_TARGETS + 4)
+        ext_job(case, queue, EXT_SOURCES, EXT_TARGETS, wdog_budget=COMPUTE_BUDGET)
         other = case.queue(1, dr_size_log=2, cr_size_log=2)
-        small_mods = list(range(28, 32))
+        first = EXT_SOURCES + EXT_TARGETS
+        small_mods = list(range(first, first + 4))
         small_src = case.limbs(12, small_mods)
         small_dst = case.out_limbs(12, small_mods)
         small = other.job(log_n=12, region_slots=4, window=Case.window_of(small_dst),

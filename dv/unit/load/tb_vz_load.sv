@@ -741,16 +741,24 @@ module tb_vz_load;
   bit                    ntt_beside;
   logic                  ntt_half;
 
-  // a job is reported refused only in the cycle after a group was refused,
-  // and only while it has work in the engine
+  // a job is reported waiting only in the cycle after a group was refused or
+  // a skid buffer held a limb or key beat, and only while it has work
   logic               refused_group_q;
   logic [NumJobs-1:0] refused_busy_q;
 
   always @(posedge clk) begin
-    refused_group_q <= spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0);
+    logic skid_held;
+    skid_held = 1'b0;
+    for (int p = 0; p < AxiPorts; p++) begin
+      for (int e = 0; e < vz_load_pkg::SkidDepth; e++) begin
+        skid_held |= dut.skid_valid[p][e] && !dut.skid_beat[p][e].desc;
+      end
+    end
+    refused_group_q <= skid_held ||
+                       (spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0));
     refused_busy_q  <= busy;
     if (rst_n && (refused != '0)) begin
-      check(refused_group_q, "refused job without a refused group");
+      check(refused_group_q, "waiting job without a refused group or a held beat");
       check((refused & ~refused_busy_q) == '0, $sformatf(
             "refused jobs %h without work (busy %h)", refused, refused_busy_q));
     end

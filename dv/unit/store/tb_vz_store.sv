@@ -195,16 +195,17 @@ module tb_vz_store;
   logic [NumBanks-1:0][SpadRowW-1:0]       sp_row [3];
   logic [NumBanks-1:0]                     gnt_banks;
 
-  // a job is reported refused only in the cycle after a group was refused,
-  // and only while it has work in the engine
+  // a job is reported waiting only in the cycle after a group was refused or
+  // a port offer was not taken, and only while it has work
   logic               refused_group_q;
   logic [NumJobs-1:0] refused_busy_q;
 
   always @(posedge clk) begin
-    refused_group_q <= spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0);
+    refused_group_q <= ((dut.rd_valid & ~dut.rd_take) != '0) ||
+                       (spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0));
     refused_busy_q  <= busy;
     if (rst_n && (refused != '0)) begin
-      check(refused_group_q, "refused job without a refused group");
+      check(refused_group_q, "waiting job without a refused group or an offer left");
       check((refused & ~refused_busy_q) == '0, "refused job without work");
     end
   end
