@@ -241,21 +241,24 @@ through it, and each finding below was fixed in the architecture.
        queue's STORE makes no progress and its watchdog expires.
      - A request that fills its side yields the side once a transfer beat
        has lost seven cycles, for a share of eight beats, for at most four
-       cycles or until no beat is presented, and the specification states
-       the smallest watchdog budget. The budget covers every word an engine
-       holds in flight ahead of a limb's last beat: the store engine's open
-       bursts and, beside forms that fill the write side, every burst of the
-       LOAD step up to the load engine's trackers, because the memory may
-       return them in any order.
+       cycles or until no beat is presented, and an unyielded cycle follows
+       a yield that ran out. The specification states the smallest watchdog
+       budget. The budget covers every word an engine holds in flight ahead
+       of a limb's last beat: the store engine's open bursts and, beside
+       forms that fill the write side, every burst of the LOAD step up to
+       the load engine's trackers, because the memory may return them in
+       any order.
      - ``make test-top`` (aut:store_beside, another queue's four-limb LOAD
        and STORE beside automorphism steps at the specification's smallest
        budget of 1,484 cycles at 2^12, vmu:store_beside_mul, the same beside
        chained VMU_MUL steps at 712 cycles, below the stated 840,
        vmu:store_beside_mac_key beside a key inner product and
-       bcu:store_beside_ext beside BCU_EXT, both at 1,484 cycles),
-       ``make test-spad`` (full-side phases, eight beats per yield),
-       ``make formal`` (spad_arb transfer wait and partial-request
-       properties)
+       bcu:store_beside_ext beside a BCU_EXT step of 16 sources and 24
+       targets, both at 1,484 cycles), ``make test-spad`` (full-side phases,
+       eight beats per yield), ``make formal`` (spad_arb A4 to A6: requests
+       that do not fill the side are never held back, a beat loses at most
+       seven cycles to requests that fill it, a yield lasts at most four
+       cycles)
    * - DR-18
      - high
      - A two-operand VMU add over 24 limbs at 2^16 fills the read side while
@@ -263,13 +266,15 @@ through it, and each finding below was fixed in the architecture.
        ways, each job needs about four times the stated budget per limb,
        and healthy jobs retire FAULT after their retries.
      - Yielded beats are shared among the streams of each transfer client
-       in rotation, and the watchdog does not count a cycle in which one of
-       the job's transfer beats was presented and refused.
+       in rotation, and the watchdog does not count a cycle in which a
+       transfer beat of the job waits for the scratchpad, presented and
+       refused or held in the engine's buffers.
      - ``make test-top`` (vmu:four_beside_mul and aut:four_beside, four
        queues' LOAD and STORE jobs beside chained VMU_MUL steps and beside
-       automorphism steps, all at WDOG_DEFAULT set to the stated 1,484
-       cycles), ``make test-integrity`` (refused cycles neither count nor
-       restart the watchdog)
+       thirteen automorphism steps, all at WDOG_DEFAULT set to the stated
+       1,484 cycles), ``make test-integrity`` (waiting cycles neither count
+       nor restart the watchdog), ``make test-load`` and ``make test-store``
+       (a job is reported waiting only with a refused group or a held beat)
    * - DR-17
      - high
      - A client write to the scrub row in the RAM cycle of the scrub read
@@ -307,8 +312,9 @@ part in the change worked cases through it.
        yielded side, so each needs about four times the stated budget per
        limb and every watchdog fires.
      - Yielded beats shared among streams in rotation, and the watchdog
-       skips cycles in which a beat of the job was presented and refused.
-     - None. The fix is not built; the README lists it as a known issue.
+       skips cycles in which a beat of the job waits for the scratchpad.
+     - ``make test-top`` (vmu:four_beside_mul, aut:four_beside), as for
+       DR-18 above.
    * - DR-19
      - medium
      - A key-stream window of 64 bursts per port fills the tracker pool, so

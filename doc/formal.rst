@@ -117,7 +117,7 @@ together.
      - abc pdr
      - unbounded
      - pass
-     - 7 to 15 s per size
+     - 3 to 20 s per size
    * - A2
      - Arbiter: a grant goes only to a valid request or a presented group,
        and none while blocked.
@@ -127,26 +127,34 @@ together.
      - (A1)
    * - A3
      - Arbiter: a compute request held valid is granted within NumClients +
-       2 cycles that are neither blocked nor yielded to a transfer beat. With
-       3 clients it is granted within 3.
+       2 unblocked cycles, not counting the yielded cycles of a request that
+       fills its side. With 3 clients it is granted within 3.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A4
-     - Arbiter: a compute request is refused only while blocked, for another
-       compute grant on one of its banks, or, when it fills its side, in a
-       cycle in which a transfer beat has lost seven cycles or in the three
-       unblocked cycles after one. A request that does not fill its side is
-       refused only while blocked or for another compute grant.
+     - Arbiter: a request that does not fill its side is refused only while
+       blocked or for another compute grant on one of its banks. A request
+       refused with no such grant fills its side and a transfer beat is
+       presented.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A5
-     - Arbiter: a transfer beat loses at most eleven unblocked cycles in a
-       row when the requests that do not fill the side leave each group free
-       at least once in every five unblocked cycles, as the NTT does.
+     - Arbiter: a transfer beat loses at most seven unblocked cycles in a
+       row in which no granted request that does not fill the side uses its
+       group. Such a grant restarts the count, because those requests are
+       never held back.
+     - abc pdr
+     - unbounded
+     - pass
+     - (A1)
+   * - A6
+     - Arbiter: the side is yielded for at most four unblocked cycles in a
+       row, so a request that fills it keeps at least one unblocked cycle in
+       five whatever the transfer client presents.
      - abc pdr
      - unbounded
      - pass
@@ -294,7 +302,10 @@ the interface specification or of the unit's port contract.
      - An ungranted compute request stays valid. Its banks may change. A
        transfer beat covers whole groups and stays presented until granted.
        The block input is free, and blocked cycles are not counted by A3.
-       Cycles in which a request yields are not counted by A3.
+       How long the requests that do not fill the side hold a group is left
+       free, so A5 bounds only the cycles lost to requests that fill it.
+       The total wait beside the NTT follows from A5 and the NTT's own
+       pattern and is asserted in the scratchpad in simulation.
    * - ``vz_agu``
      - No load and advance in one cycle, a legal mode, modulo operands below
        the modulo length, RC_BITS at most IndexW.

@@ -1479,14 +1479,14 @@ job before STATUS.QUARANTINED reads zero. Other jobs and queues are not stalled 
 any of this.
 
 The watchdog counts the cycles in which a step of the job is running without
-the job finishing a limb, restarting at every limb finished. A step is
-running from its start until its last limb finishes, except while it waits
-for its producer's next limb, so time spent queued behind other jobs does
-not count. A cycle in which a transfer beat of the job was presented to the
-scratchpad and refused does not count either, because the beat lost that
-cycle to another tenant's compute request or to another job's beat ahead of
-it. Reaching the budget (WDOG_BUDGET or WDOG_DEFAULT) is an uncorrected
-error (cause WATCHDOG).
+the job finishing a limb, restarting at every limb finished. A step is running
+from its start until its last limb finishes, except while it waits for its
+producer's next limb, so time spent queued behind other jobs does not count. A
+cycle in which a transfer beat of the job waits for the scratchpad does not
+count either: a beat presented and refused lost that cycle to another tenant's
+compute request or to another job's beat, and a beat held in the engine's
+buffers and not yet presented waits behind other jobs' beats. Reaching the
+budget (WDOG_BUDGET or WDOG_DEFAULT) is an uncorrected error (cause WATCHDOG).
 
 Fault records
 -------------
@@ -1693,13 +1693,17 @@ row. It stays yielded until the transfer client has taken eight beats on it
 since the yield began, or has no beat presented, or four cycles have passed,
 whichever comes first. The share is counted in beats because the beats
 presented in one cycle often fall into fewer than eight groups. A beat that
-is still waiting past seven cycles when the yield ends has lost every
-yielded cycle to requests that do not fill the side, and the side yields
-again at once until that beat is granted. A request fills its side when it
-enables all 128 banks. The AUT, the one- and two-operand VMU reads, the
-one-operand VMU writes, the row reads of the key inner product and
-multiply-accumulate from slots present such requests. The yield constants are ``SpadYieldAfter``
-(7), ``SpadYieldBeats`` (8) and ``SpadYieldTurns`` (4) in ``vz_pkg``.
+has lost seven cycles and is still waiting when the eighth beat is taken lost
+its group to a request that does not fill the side, so the yield then runs on
+for it up to the four cycles. A yield that ran out is followed by at least one
+unyielded cycle, and the side yields again after that only for a beat that has
+lost seven cycles in a row, so a request that fills the side is never held
+back for more than four unblocked cycles in a row. A request fills its side
+when it enables all 128 banks. The AUT, the one- and two-operand VMU reads,
+the one-operand VMU writes, the row reads of the key inner product and
+multiply-accumulate from slots present such requests. The yield constants are
+``SpadYieldAfter`` (7), ``SpadYieldBeats`` (8) and ``SpadYieldTurns`` (4) in
+``vz_pkg``.
 
 A forced scrub slot blocks the read side for one cycle, and the clear sweep
 blocks both sides. Blocked cycles count neither as lost cycles nor as yielded
@@ -1746,27 +1750,30 @@ arbitration, because those requests are never held back. A beat then waits
 until the requests leave its group free.
 
 A full-side form beside a waiting transfer keeps at least seven of every
-eleven unblocked cycles. When the transfer client presents all eight groups
-at the yield it takes them in one cycle, so the form keeps seven cycles in
-eight. Each transfer client moves at least 128 words every eleven cycles.
+eleven unblocked cycles. When the transfer client presents all eight groups at
+the yield it takes them in one cycle, so the form keeps seven cycles in eight.
+Each transfer client moves at least 128 words every eleven cycles. Only when a
+request that does not fill the side holds the group of a beat that has lost
+seven cycles can the form lose more, and it still keeps at least one unblocked
+cycle in five.
 
 The smallest watchdog budget of a job whose transfers run beside full-side
-forms follows from the counting rule. Cycles in which a beat of the job is
-presented and refused do not count, so the count covers the cycles in which
-beats of the job are granted, at most one per beat, and the cycles in which
-none of its beats is presented. A limb finishes only when the words its
-engine moves ahead of the limb's last beat have also passed. The store
-engine holds at most two 1 KiB bursts open per port, so a STORE limb of N
-words needs at most (N + 2,048)/16 counted cycles of scratchpad access. The
+forms follows from the counting rule. Cycles in which a beat of the job waits
+for the scratchpad do not count, so the count covers the cycles in which beats
+of the job are granted, at most one per beat, and the cycles in which none of
+its beats has reached the engine's buffers. A limb finishes only when the
+words its engine moves ahead of the limb's last beat have also passed. The
+store engine holds at most two 1 KiB bursts open per port, so a STORE limb of
+N words needs at most (N + 2,048)/16 counted cycles of scratchpad access. The
 load engine spreads its grants over every burst it has in flight, and the
 memory may return those bursts in any order, so the first limb of a LOAD can
 finish only after every word in flight has landed. A LOAD step of k limbs
 holds at most k(N + 16) words in flight (each limb with its 16-word trailer),
-and its 64 trackers per port hold at most 65,536 words, one limb at 2^16.
-The budget is listed below, where L is the longest memory latency (AR to the
-last R beat of a burst, or the last W beat to B) and k is the number of
-limbs of the job's largest LOAD step. The default budget of a job beside
-full-side forms is the larger row, which also covers the read side alone.
+and its 64 trackers per port hold at most 65,536 words, one limb at 2^16. The
+budget is listed below, where L is the longest memory latency (AR to the last
+R beat of a burst, or the last W beat to B) and k is the number of limbs of
+the job's largest LOAD step. The default budget of a job beside full-side
+forms is the larger row, which also covers the read side alone.
 
 .. list-table:: Smallest watchdog budget beside full-side forms
    :header-rows: 1
@@ -1781,11 +1788,9 @@ full-side forms is the larger row, which also covers the read side alone.
      - max(N + 2,048, min(k(N + 16), 65,536))/16 + L + 256
      - 1,484 at 2^12 with k = 4, 4,680 at 2^16
 
-Other jobs whose transfers share the yielded beats add nothing to the count
-while a beat of the job is presented in its group. A beat that waits in a
-skid buffer of the load engine or in a port buffer of the store engine behind
-other jobs' beats is not presented, and those cycles count against the margin
-of 256 cycles.
+Other jobs whose transfers share the yielded beats add nothing to the count,
+because a beat of the job waits in a group or in the engine's buffers while
+theirs are granted.
 
 Compute read data returns in ``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3)
 cycles after the grant, per bank, with ``poison`` set on a double error.
@@ -1806,13 +1811,14 @@ retires. Units stop starting work of a masked entry within the abort bound,
 drop its queued commands and release ``busy[j]`` when it has left their
 pipelines.
 
-The load and store engines each drive ``xfer_refused[j]``, listed below. The
+The load and store engines each drive ``xfer_refused[j]``, set while a
+transfer beat of entry j waits for the scratchpad, as listed below. The
 integrity unit takes the OR of the two vectors and does not count a cycle in
 which it is set against the watchdog of entry j. The vector is registered in
-the engines, so it follows the refusal by one cycle, which shifts the cycles
-left out of the count but not their number.
+the engines, so it follows the wait by one cycle, which shifts the cycles left
+out of the count but not their number.
 
-.. list-table:: Refused transfer beats
+.. list-table:: Transfer beats waiting for the scratchpad
    :header-rows: 1
 
    * - Engine
@@ -1820,10 +1826,11 @@ left out of the count but not their number.
    * - load
      - a group head of the write client held a beat of entry j (a LOAD limb
        of the entry's context, or key material of the entry) and its group
-       was not granted
+       was not granted, or a skid buffer held such a beat
    * - store
      - a group of the read client presented a beat of a burst of entry j and
-       was not granted
+       was not granted, or a port offered a beat of entry j to a group that
+       took another port's beat or none
 
 The command processor pulses ``job_start_t`` when an attempt starts (entry,
 attempt, queue, ring index, tag, watchdog budget), drives ``job_active[j]``

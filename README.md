@@ -114,9 +114,10 @@ measured-results table below, each with the target that produced it.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
   take the bank groups left free, chosen from every buffered beat, and a
-  compute request that fills a side yields it for a share of eight beats
-  once a beat has lost seven cycles. A job's watchdog does not count cycles
-  in which one of its transfer beats was refused.
+  compute request that fills a side yields it for a share of eight beats,
+  at most four cycles, once a beat has lost seven cycles. A job's watchdog
+  does not count cycles in which one of its transfer beats waits for the
+  scratchpad.
 * NTT unit with 64 constant-geometry butterflies in two columns, forward and
   inverse negacyclic transforms from 2^12 to 2^16, twiddles from per-modulus
   SECDED seed tables, and the sum check.
@@ -163,7 +164,8 @@ Each figure below names the make target that measured it.
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
 
-The `make perf-ntt24` figures were measured on the present design, with the
+The `make perf-ntt24` figures were measured before the yield was counted in
+beats, with the
 vector, automorphism and basis conversion units connected as compute clients,
 by running both cases of the target (perf:ntt24 and perf:ntt24_load_store on
 the full 16 MiB scratchpad). The 2^13 ratios come from perf:ntt_load_store
@@ -201,15 +203,14 @@ with its reason.
   no buffer. While port 3 has no free tracker the constant burst waits at the
   end of the shared burst pipeline and the other streams issue nothing until
   it is placed.
-* Compute requests yield a group to a transfer beat that has lost seven
-  cycles in a row, whichever request holds the group, for one cycle. The
-  share that the design review asks for (DR-18), counted in beats and taken
-  only from requests that fill a side, is not built, and the watchdog of a
-  job still counts cycles in which its transfer beats are refused. A trial
-  build of that rule passed the unit suites, but of its new top-level cases
-  the one with four STOREs beside automorphism steps did not finish and the
-  one with a STORE beside a long BCU_EXT step failed its own check, so it
-  was not taken in.
+* `make perf-ntt24` was not run again after the yield was counted in beats
+  and limited to four cycles. The NTT never yields, so its figures should not
+  move, but that is not measured.
+* A job's watchdog no longer counts cycles in which a beat of it waits in
+  the load engine's skid buffers or is offered by a store port and not taken.
+  A beat that stays stuck in those buffers therefore never fires the
+  watchdog; only the scratchpad's wait assertion and the other jobs' stall
+  show it.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
