@@ -748,14 +748,18 @@ module tb_vz_load;
 
   always @(posedge clk) begin
     logic skid_held;
-    skid_held = 1'b0;
+    logic group_refused;
+    skid_held     = 1'b0;
+    group_refused = 1'b0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      group_refused |= spad_req.valid && spad_req.en[g*BeatWords] && !spad_gnt[g];
+    end
     for (int p = 0; p < AxiPorts; p++) begin
       for (int e = 0; e < vz_load_pkg::SkidDepth; e++) begin
         skid_held |= dut.skid_valid[p][e] && !dut.skid_beat[p][e].desc;
       end
     end
-    refused_group_q <= skid_held ||
-                       (spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0));
+    refused_group_q <= skid_held || group_refused;
     refused_busy_q  <= busy;
     if (rst_n && (refused != '0)) begin
       check(refused_group_q, "waiting job without a refused group or a held beat");
@@ -763,13 +767,6 @@ module tb_vz_load;
             "refused jobs %h without work (busy %h)", refused, refused_busy_q));
     end
   end
-
-  function automatic logic [SpadGroups-1:0] refused_groups(input logic [NumBanks-1:0] en,
-                                                           input logic [SpadGroups-1:0] gnt);
-    for (int g = 0; g < SpadGroups; g++) begin
-      refused_groups[g] = en[g*BeatWords] && !gnt[g];
-    end
-  endfunction
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its writes
   // take one half of the banks (groups 0-3 or 4-7) in the order 0, 1, 1, 0.

@@ -201,21 +201,18 @@ module tb_vz_store;
   logic [NumJobs-1:0] refused_busy_q;
 
   always @(posedge clk) begin
-    refused_group_q <= ((dut.rd_valid & ~dut.rd_take) != '0) ||
-                       (spad_req.valid && (refused_groups(spad_req.en, spad_gnt) != '0));
+    logic group_refused;
+    group_refused = 1'b0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      group_refused |= spad_req.valid && spad_req.en[g*BeatWords] && !spad_gnt[g];
+    end
+    refused_group_q <= ((dut.rd_valid & ~dut.rd_take) != '0) || group_refused;
     refused_busy_q  <= busy;
     if (rst_n && (refused != '0)) begin
       check(refused_group_q, "waiting job without a refused group or an offer left");
       check((refused & ~refused_busy_q) == '0, "refused job without work");
     end
   end
-
-  function automatic logic [SpadGroups-1:0] refused_groups(input logic [NumBanks-1:0] en,
-                                                           input logic [SpadGroups-1:0] gnt);
-    for (int g = 0; g < SpadGroups; g++) begin
-      refused_groups[g] = en[g*BeatWords] && !gnt[g];
-    end
-  endfunction
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its reads
   // take the even groups and the odd groups in alternate cycles.
