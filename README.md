@@ -149,6 +149,7 @@ Each figure below names the make target that measured it.
 |---|---|---|---|
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
+| Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.82 per yielded cycle; 8.00 and 8.02 beats per yield, fewest 8 and 4; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
 | Read ports busy during the key inner product, fixed 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 87.4%, 100.0% and 99.5% | `make perf-keyswitch` |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
@@ -162,7 +163,7 @@ Each figure below names the make target that measured it.
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
-| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
+| Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; since then only the five arbiter proof tasks (spad_arb) were run, and passed, after the four-cycle yield | `make formal` |
 
 The `make perf-ntt24` figures were measured before the yield was counted in
 beats, with the
