@@ -1723,10 +1723,11 @@ cycle. The beats of a limb therefore land in any order. The store engine
 reads the beats of its two open bursts per port in any order and sends W
 beats in burst order.
 
-Beside the NTT both transfer clients move 64 words per cycle. The longest
-wait of a transfer beat, from the cycle it is first presented to its grant
-and not counting blocked cycles, is listed below. The scratchpad asserts a
-wait of at most 11 cycles.
+Beside the NTT both transfer clients move 64 words per cycle. The longest wait
+of a transfer beat, from the cycle it is first presented to its grant and not
+counting blocked cycles, is listed below. The scratchpad asserts a wait of at
+most 11 cycles, restarted by every grant of a request that does not fill the
+side on the beat's group, because such requests are never held back.
 
 .. list-table:: Longest wait of a transfer beat
    :header-rows: 1

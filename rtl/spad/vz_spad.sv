@@ -425,9 +425,26 @@ module vz_spad
   assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_row_bad == '0);
 
   // The wait bound depends on how long the compute clients hold a group, so
-  // it is checked here, where their number and kind are known.
-  int unsigned xfer_rd_wait_q[SpadGroups];
-  int unsigned xfer_wr_wait_q[SpadGroups];
+  // it is checked here, where their number and kind are known. Requests that
+  // do not fill their side are never held back for a transfer, so a grant of
+  // one on the beat's group restarts the count.
+  int unsigned           xfer_rd_wait_q[SpadGroups];
+  int unsigned           xfer_wr_wait_q[SpadGroups];
+  logic [SpadGroups-1:0] rd_partial;
+  logic [SpadGroups-1:0] wr_partial;
+
+  always_comb begin
+    rd_partial = '0;
+    wr_partial = '0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      for (int c = 0; c < NumRdCompute; c++) begin
+        rd_partial[g] |= rd_gnt[c] && (rd_en[c] != '1) && (rd_en[c][g*BeatWords+:BeatWords] != '0);
+      end
+      for (int c = 0; c < NumWrSrc; c++) begin
+        wr_partial[g] |= wr_gnt[c] && (wr_en[c] != '1) && (wr_en[c][g*BeatWords+:BeatWords] != '0);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,12 +452,14 @@ module vz_spad
       xfer_wr_wait_q <= '{default: 0};
     end else begin
       for (int g = 0; g < SpadGroups; g++) begin
-        if (!xfer_rd_req_i.valid || !xfer_rd_req_i.en[g*BeatWords] || xfer_rd_gnt[g]) begin
+        if (!xfer_rd_req_i.valid || !xfer_rd_req_i.en[g*BeatWords] || xfer_rd_gnt[g] ||
+            rd_partial[g]) begin
           xfer_rd_wait_q[g] <= 0;
         end else if (clear_done_q && !scrub_rd_force) begin
           xfer_rd_wait_q[g] <= xfer_rd_wait_q[g] + 1;
         end
-        if (!xfer_wr_req_i.valid || !xfer_wr_req_i.en[g*BeatWords] || xfer_wr_gnt[g]) begin
+        if (!xfer_wr_req_i.valid || !xfer_wr_req_i.en[g*BeatWords] || xfer_wr_gnt[g] ||
+            wr_partial[g]) begin
           xfer_wr_wait_q[g] <= 0;
         end else if (clear_done_q) begin
           xfer_wr_wait_q[g] <= xfer_wr_wait_q[g] + 1;

@@ -212,6 +212,11 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
+* stress:r2 stops on the scratchpad's transfer wait assertion (at most 11
+  cycles). A store beat waits longer there while only requests that do not
+  fill the read side hold its group, which the yield never holds back. The
+  assertion still counts those cycles; it should count only cycles lost to
+  requests that fill the side, as the arbiter proof does.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
