@@ -160,7 +160,7 @@ Each figure below names the make target that measured it.
 | Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, before its result buffer change, not measured since); every other unit and block +296 ps or more; BC +764 ps; store engine measured before it took several STORE steps | `make synth` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
+| Top-level cases against the reference model | | 217 cases: 210 passed, 7 known failures (stress cases stopped by the transfer wait assertion, see known issues), run before that assertion was corrected; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; since then only the five arbiter proof tasks (spad_arb) were run, and passed, after the four-cycle yield | `make formal` |
@@ -212,11 +212,13 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* stress:r2 stops on the scratchpad's transfer wait assertion (at most 11
-  cycles). A store beat waits longer there while only requests that do not
-  fill the read side hold its group, which the yield never holds back. The
-  assertion still counts those cycles; it should count only cycles lost to
-  requests that fill the side, as the arbiter proof does.
+* Seven stress cases (stress:r2, r14, r20, r30, r40, four_units and
+  ring_wrap) stop on the scratchpad's read-side transfer wait assertion (at
+  most 11 cycles). In stress:r2 a store beat waits longer while only requests
+  that do not fill the read side hold its group, which the yield never holds
+  back; the others were not traced. The assertion now restarts on a grant of
+  such a request, as the arbiter proof counts, but the top-level testbench
+  has not been rebuilt and rerun with it.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
