@@ -46,6 +46,7 @@ module vz_load
   // scratchpad write client, one grant per group
   output spad_wr_req_t                spad_wr_req_o,
   input  logic [NumGroups-1:0]        spad_wr_gnt_i,
+  output logic [NumJobs-1:0]          xfer_refused_o,
 
   // AXI read channels
   output axi_ax_t [AxiPorts-1:0]      ar_o,
@@ -581,6 +582,53 @@ module vz_load
     .wr_entry_o    (wr_tag),
     .desc_beat_o   (desc_beat_o)
   );
+
+  // ===========================================================================
+  // Beats waiting for the scratchpad, by job
+  // ===========================================================================
+
+  // A job waits on the scratchpad while a group head of it is presented and
+  // refused or a beat of it sits in a skid buffer, queued behind other
+  // tenants' beats. The key stream's job is held past the stream's end,
+  // because the status fields read zero once it closes while its last beats
+  // may still wait in a group.
+  logic [NumJobs-1:0] refused_d;
+  logic [NumJobs-1:0] refused_q;
+  logic [JobW-1:0]    key_job_q;
+
+  function automatic logic [JobW-1:0] tag_job(input logic [WrTagW-1:0] tag);
+    return tag[WrTagW-1] ? key_job_q : ctx_step[tag[EntryW-1:WinW]].job;
+  endfunction
+
+  always_comb begin
+    refused_d = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (spad_wr_req_o.en[g*BeatWords] && !spad_wr_gnt_i[g]) begin
+        refused_d[tag_job(wr_tag[g])] = 1'b1;
+      end
+    end
+    for (int p = 0; p < AxiPorts; p++) begin
+      for (int e = 0; e < SkidDepth; e++) begin
+        if (skid_valid[p][e] && !skid_beat[p][e].desc) begin
+          refused_d[tag_job(skid_beat[p][e].entry)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+      key_job_q <= '0;
+    end else begin
+      refused_q <= refused_d;
+      if (key_stat_o.valid) begin
+        key_job_q <= key_stat_o.job;
+      end
+    end
+  end
+
+  assign xfer_refused_o = refused_q;
 
   always_comb begin
     verdict_tagged         = verdict;

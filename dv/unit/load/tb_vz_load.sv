@@ -39,6 +39,7 @@ module tb_vz_load;
   mod_rd_rsp_t                  mod_rsp;
   logic         [NumJobs-1:0]   abort_mask;
   logic         [NumJobs-1:0]   busy;
+  logic         [NumJobs-1:0]   refused;
   err_event_t                   err_event;
   desc_req_t                    desc_req;
   logic                         desc_req_ready;
@@ -90,6 +91,7 @@ module tb_vz_load;
     .const_beat_o     (const_beat),
     .spad_wr_req_o    (spad_req),
     .spad_wr_gnt_i    (spad_gnt),
+    .xfer_refused_o   (refused),
     .ar_o             (ar),
     .ar_valid_o       (ar_valid),
     .ar_ready_i       (ar_ready),
@@ -738,6 +740,33 @@ module tb_vz_load;
   logic [SpadGroups-1:0] gnt_roll;
   bit                    ntt_beside;
   logic                  ntt_half;
+
+  // a job is reported waiting only in the cycle after a group was refused or
+  // a skid buffer held a limb or key beat, and only while it has work
+  logic               refused_group_q;
+  logic [NumJobs-1:0] refused_busy_q;
+
+  always @(posedge clk) begin
+    logic skid_held;
+    logic group_refused;
+    skid_held     = 1'b0;
+    group_refused = 1'b0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      group_refused |= spad_req.valid && spad_req.en[g*BeatWords] && !spad_gnt[g];
+    end
+    for (int p = 0; p < AxiPorts; p++) begin
+      for (int e = 0; e < vz_load_pkg::SkidDepth; e++) begin
+        skid_held |= dut.skid_valid[p][e] && !dut.skid_beat[p][e].desc;
+      end
+    end
+    refused_group_q <= skid_held || group_refused;
+    refused_busy_q  <= busy;
+    if (rst_n && (refused != '0)) begin
+      check(refused_group_q, "waiting job without a refused group or a held beat");
+      check((refused & ~refused_busy_q) == '0, $sformatf(
+            "refused jobs %h without work (busy %h)", refused, refused_busy_q));
+    end
+  end
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its writes
   // take one half of the banks (groups 0-3 or 4-7) in the order 0, 1, 1, 0.

@@ -36,6 +36,7 @@ module tb_vz_store;
   cpl_rsp_t                 cpl_rsp;
   spad_rd_req_t             spad_req;
   logic    [SpadGroups-1:0] spad_gnt;
+  logic    [NumJobs-1:0]    refused;
   spad_rd_rsp_t             spad_rsp;
   axi_ax_t [Ports-1:0]      aw;
   logic    [Ports-1:0]      aw_valid;
@@ -68,6 +69,7 @@ module tb_vz_store;
     .spad_rd_req_o   (spad_req),
     .spad_rd_gnt_i   (spad_gnt),
     .spad_rd_rsp_i   (spad_rsp),
+    .xfer_refused_o  (refused),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -192,6 +194,25 @@ module tb_vz_store;
   logic [NumBanks-1:0]                     sp_en  [3];
   logic [NumBanks-1:0][SpadRowW-1:0]       sp_row [3];
   logic [NumBanks-1:0]                     gnt_banks;
+
+  // a job is reported waiting only in the cycle after a group was refused or
+  // a port offer was not taken, and only while it has work
+  logic               refused_group_q;
+  logic [NumJobs-1:0] refused_busy_q;
+
+  always @(posedge clk) begin
+    logic group_refused;
+    group_refused = 1'b0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      group_refused |= spad_req.valid && spad_req.en[g*BeatWords] && !spad_gnt[g];
+    end
+    refused_group_q <= ((dut.rd_valid & ~dut.rd_take) != '0) || group_refused;
+    refused_busy_q  <= busy;
+    if (rst_n && (refused != '0)) begin
+      check(refused_group_q, "waiting job without a refused group or an offer left");
+      check((refused & ~refused_busy_q) == '0, "refused job without work");
+    end
+  end
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its reads
   // take the even groups and the odd groups in alternate cycles.

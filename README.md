@@ -117,7 +117,10 @@ measured-results table below, each with the target that produced it.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
   take the bank groups left free, chosen from every buffered beat, and a
-  compute request that fills a side yields it one cycle in eight.
+  compute request that fills a side yields it for a share of eight beats,
+  at most four cycles, once a beat has lost seven cycles. A job's watchdog
+  does not count cycles in which one of its transfer beats waits for the
+  scratchpad.
 * NTT unit with 64 constant-geometry butterflies in two columns, forward and
   inverse negacyclic transforms from 2^12 to 2^16, twiddles from per-modulus
   SECDED seed tables, and the sum check.
@@ -149,6 +152,7 @@ Each figure below names the make target that measured it.
 |---|---|---|---|
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
+| Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.82 per yielded cycle; 8.00 and 8.02 beats per yield, fewest 8 and 4; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
 | Read ports busy during the key inner product, fixed 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 87.4%, 100.0% and 99.5% | `make perf-keyswitch` |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
@@ -161,12 +165,13 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly routing not finished (after clock tree synthesis WC setup +117 ps, hold +38 ps; BC setup +1,244 ps, hold +0.1 ps); automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | netlist after global routing: 34 of 34 checks passed, the fault case (a force on an internal net) left out; not run on the netlist after detailed routing | `make gls-bfly` |
-| Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
+| Top-level cases against the reference model | | 217 cases: 210 passed, 7 known failures (stress cases stopped by the transfer wait assertion, see known issues), run before that assertion was corrected; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 86 rows: 74 killed, 9 that survive their test and are proved equivalent by eqy, 3 listed survivors (M79, M81, M88), none waived (M85 to M88 were run on their own with `dv/mutants/run.sh`); the equivalence proofs run PDR on every partition and were rerun on the present design: `mutants-eqy: 9 passed, 0 failed`, and every row's control gate was found different (`mutants-eqy-controls: 9 failed as they should, 0 did not`); `make mutants` was not rerun | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence) | `make formal` |
 
-The `make perf-ntt24` figures were measured on the present design, with the
+The `make perf-ntt24` figures were measured before the yield was counted in
+beats, with the
 vector, automorphism and basis conversion units connected as compute clients,
 by running both cases of the target (perf:ntt24 and perf:ntt24_load_store on
 the full 16 MiB scratchpad). The 2^13 ratios come from perf:ntt_load_store
@@ -204,15 +209,21 @@ with its reason.
   no buffer. While port 3 has no free tracker the constant burst waits at the
   end of the shared burst pipeline and the other streams issue nothing until
   it is placed.
-* Compute requests yield a group to a transfer beat that has lost seven
-  cycles in a row, whichever request holds the group, for one cycle. The
-  share that the design review asks for (DR-18), counted in beats and taken
-  only from requests that fill a side, is not built, and the watchdog of a
-  job still counts cycles in which its transfer beats are refused. A trial
-  build of that rule passed the unit suites, but of its new top-level cases
-  the one with four STOREs beside automorphism steps did not finish and the
-  one with a STORE beside a long BCU_EXT step failed its own check, so it
-  was not taken in.
+* `make perf-ntt24` was not run again after the yield was counted in beats
+  and limited to four cycles. The NTT never yields, so its figures should not
+  move, but that is not measured.
+* A job's watchdog no longer counts cycles in which a beat of it waits in
+  the load engine's skid buffers or is offered by a store port and not taken.
+  A beat that stays stuck in those buffers therefore never fires the
+  watchdog; only the scratchpad's wait assertion and the other jobs' stall
+  show it.
+* Seven stress cases (stress:r2, r14, r20, r30, r40, four_units and
+  ring_wrap) stop on the scratchpad's read-side transfer wait assertion (at
+  most 11 cycles). In stress:r2 a store beat waits longer while only requests
+  that do not fill the read side hold its group, which the yield never holds
+  back; the others were not traced. The assertion now restarts on a grant of
+  such a request, as the arbiter proof counts, but the top-level testbench
+  has not been rebuilt and rerun with it.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
