@@ -532,6 +532,53 @@ module vz_cov_store_issue (
 endmodule
 
 // =============================================================================
+// STORE step records: sharing, fill, producer waits and the retry fence
+// =============================================================================
+
+module vz_cov_store_steps #(
+  parameter int unsigned NumRec  = 16,
+  parameter int unsigned NumJobs = 32,
+  parameter int unsigned JobW    = 5
+) (
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic [NumRec-1:0]            valid_i,
+  input logic [NumRec-1:0]            ready_i,
+  input logic [NumRec-1:0]            wait_i,
+  input logic [NumRec-1:0]            serving_i,
+  input logic [NumRec-1:0][JobW-1:0]  job_i,
+  input logic [NumJobs-1:0]           stale_i,
+  input logic [NumJobs-1:0]           room_i,
+  input logic                         serve_i
+);
+
+  default clocking @(posedge clk_i);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  logic [NumRec-1:0] waiting;
+  logic [NumRec-1:0] fenced;
+
+  // a record waiting for its producer, a ready record of a retried job held
+  // while the old attempt's writes are outstanding
+  always_comb begin
+    for (int r = 0; r < NumRec; r++) begin
+      waiting[r] = valid_i[r] && wait_i[r] && !ready_i[r] && !serving_i[r];
+      fenced[r]  = valid_i[r] && ready_i[r] && !serving_i[r] && stale_i[job_i[r]];
+    end
+  end
+
+  // verilog_format: off
+  c_store_steps_two_of_job:  cover property (room_i != '1);
+  c_store_steps_all_used:    cover property (valid_i == '1);
+  c_store_steps_wait_served: cover property (serve_i && (waiting != '0));
+  c_store_steps_fenced:      cover property (fenced != '0);
+  // verilog_format: on
+
+endmodule
+
+// =============================================================================
 // Constant block landed in the conversion unit
 // =============================================================================
 
@@ -865,4 +912,21 @@ bind vz_bcu vz_cov_bcu_err u_cov_bcu_err (
 bind vz_spad vz_cov_spad_arb u_cov_spad_arb (
   .clk_i (clk_i),
   .rst_ni(rst_ni)
+);
+
+bind vz_store_steps vz_cov_store_steps #(
+  .NumRec (NumRec),
+  .NumJobs(NumJobs),
+  .JobW   (JobW)
+) u_cov_store_steps (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .valid_i  (valid_q),
+  .ready_i  (ready_q),
+  .wait_i   (wait_q),
+  .serving_i(serving_q),
+  .job_i    (job_q),
+  .stale_i  (stale_i),
+  .room_i   (room_q),
+  .serve_i  (srv_go)
 );

@@ -1518,6 +1518,61 @@ module tb_vz_store;
     run_good(s[1], "second step after a reset with several steps outstanding");
   endtask
 
+  // eight jobs with two waiting steps each fill every record, so a step of
+  // a ninth job waits for one to free
+  task automatic t_all_records();
+    tb_step_t   s [16];
+    tb_step_t   so;
+    bit [511:0] e [16][longint unsigned];
+    bit [511:0] eo[longint unsigned];
+    int         refused = 0;
+    for (int k = 0; k < 16; k++) begin
+      s[k] = default_step(18 + k / 2);
+      s[k].step     = 2 + k % 2;
+      s[k].limbs    = 2;
+      s[k].page     = 640 + 8 * k;
+      s[k].mem_base = s[k].wbase + (longint'(k % 2) << 20);
+      s[k].has_prod = 1;
+      s[k].producer = 1;
+      expect_step(s[k], e[k]);
+    end
+    so = default_step(26);
+    so.page = 780;
+    expect_step(so, eo);
+    for (int j = 18; j <= 26; j++) begin
+      prod_count[j] = 0;
+      limbs_seen[j] = 0;
+    end
+    for (int k = 0; k < 16; k++) send_step(s[k]);
+    @(negedge clk);
+    step_cmd   = make_cmd(so);
+    step_valid = 1'b1;
+    #1;
+    repeat (40) begin
+      if (!step_ready) refused++;
+      @(negedge clk);
+      #1;
+    end
+    check(refused == 40, $sformatf("a ninth job waits while sixteen steps are held (%0d of 40)",
+                                   refused));
+    for (int j = 18; j < 26; j++) prod_count[j] = 64;
+    while (!step_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1 step_valid = 1'b0;
+    for (int j = 18; j <= 26; j++) wait_idle(j);
+    for (int j = 18; j < 26; j++) begin
+      check(limbs_seen[j] == 4, $sformatf("job %0d of sixteen held steps reports %0d of 4 limbs",
+                                          j, limbs_seen[j]));
+    end
+    check(limbs_seen[26] == 2, "step taken once a record frees reports every limb");
+    for (int k = 0; k < 16; k++) compare_mem(e[k], $sformatf("held step %0d", k));
+    compare_mem(eo, "step taken once a record frees");
+    prod_count[26] = 64;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1562,6 +1617,7 @@ module tb_vz_store;
     t_retry_fence();
     t_abort_many();
     t_reset_many();
+    t_all_records();
 
     // heavy backpressure and a slow scratchpad
     aw_pct    = 30;
