@@ -32,8 +32,30 @@ def bursts_program(expected):
     return program
 
 
+def entries_full(case):
+    """One STORE of more limbs than the store engine has limb entries. The B of
+    its first burst is held, and limbs report in order, so every entry stays
+    in use and the first burst of a later limb waits for one to free."""
+    count = 36
+    for index, q in enumerate(ntt_primes(16, count)):
+        case.modulus(index, q)
+    queue = case.queue(0, dr_size_log=1, cr_size_log=1)
+    mods = list(range(count))
+    src = case.limbs(12, mods)
+    dst = case.out_limbs(12, mods)
+    job = queue.job(log_n=12, region_slots=count, window=Case.window_of(dst),
+                    wdog_budget=60000)
+    load = job.load(src, slot=0)
+    job.store(dst, slot=0, producer=load)
+    case.hold_b(dst.addr, 12000)
+    case.timeout = 600_000
+
+
 def build(variant, seed):
     case = Case("transfers:%s" % variant, seed)
+    if variant == "entries_full":
+        entries_full(case)
+        return case
     if variant != "packed_4k":
         raise ValueError("unknown variant %s" % variant)
     for index, q in enumerate(ntt_primes(16, 2)):
