@@ -16,8 +16,9 @@ coverage on, runs them, merges the data of the passing runs with
 ``test-top`` set apart), that at least 90% of the lines and 90% of the
 branches of ``rtl/`` were hit, that every exclusion has a reason, and that
 every cover point of the test plan was hit. It ends with one line
-``coverage: N passed, N failed``. The figures below are from one run of the
-whole flow on the tree as it stood when this report was written.
+``coverage: N passed, N failed``. Two runs are reported below: the last
+complete run, and a run on the present tree whose unit testbenches had all
+finished, and whose top-level cases had not, when this report was written.
 
 Method
 ======
@@ -76,11 +77,61 @@ The closing line is ``coverage: N passed, N failed``.
 Line and branch coverage
 ========================
 
-The measured figures per unit are listed below. The last two columns give
-the lines and branches that the unit testbenches alone and the top-level
-cases alone would reach, against the same totals.
+The run on the present tree was started on commit 4380aeb with ``JOBS=2``,
+``COV_PAR=2`` and ``TB_PAR=2``. Its eleven unit testbenches all passed, and
+their data alone gives the figures below, computed by
+``dv/cov/cov_report.py`` over the unit data files of that run. Every unit
+passes 90% of lines and of branches on its unit testbench alone. The
+``top`` row is missing because only the top-level testbench contains
+``vz_top``.
 
-.. list-table:: Line and branch coverage of rtl/, measured with make coverage
+.. list-table:: Line and branch coverage of rtl/ from the unit testbenches of the present run
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - aut
+     - 394 / 399, 98.7%
+     - 162 / 164, 98.8%
+   * - bcu
+     - 599 / 600, 99.8%
+     - 207 / 212, 97.6%
+   * - cmd
+     - 1051 / 1058, 99.3%
+     - 313 / 322, 97.2%
+   * - common
+     - 266 / 267, 99.6%
+     - 100 / 100, 100.0%
+   * - integrity
+     - 271 / 271, 100.0%
+     - 71 / 74, 95.9%
+   * - load
+     - 1282 / 1285, 99.8%
+     - 342 / 344, 99.4%
+   * - ntt
+     - 669 / 672, 99.6%
+     - 226 / 230, 98.3%
+   * - spad
+     - 261 / 263, 99.2%
+     - 53 / 54, 98.1%
+   * - store
+     - 965 / 967, 99.8%
+     - 288 / 290, 99.3%
+   * - vmu
+     - 593 / 602, 98.5%
+     - 170 / 174, 97.7%
+   * - Total
+     - 6351 / 6384, 99.5%
+     - 1932 / 1964, 98.4%
+
+The store engine has grown from 866 to 967 lines with its step records.
+The figures of the last complete run, unit and top-level data merged, are
+listed below. The last two columns give the lines and branches that the
+unit testbenches alone and the top-level cases alone would reach, against
+the same totals.
+
+.. list-table:: Line and branch coverage of rtl/ in the last complete make coverage
    :header-rows: 1
 
    * - Unit
@@ -167,9 +218,9 @@ Cover points
 The cover points of the test plan are the cover properties of
 ``dv/cov/cov_points.sv``, bound into the design and the top-level testbench
 and listed with their conditions and tests in ``dv/cov/coverpoints.txt``. A
-point passes only when the test named for it hits it. The plan holds 107
+point passes only when the test named for it hits it. The plan holds 111
 points in the groups below. The hit counts are those of the last complete
-run of ``make coverage``, which had 99 points. The eight points added since
+run of ``make coverage``, which had 99 points. The twelve points added since
 then have not yet been measured by a complete run.
 
 .. list-table:: Cover points of the test plan and the last complete make coverage
@@ -219,6 +270,13 @@ then have not yet been measured by a complete run.
      - 2
      - 0
      - c_store_fence_held, c_store_entries_full (not measured)
+   * - STORE step records: two steps of one job, all sixteen records in
+       use, a step waiting for its producer while another is served, a
+       retried job's ready step held by the fence
+     - 4
+     - 0
+     - c_store_steps_two_of_job, c_store_steps_all_used,
+       c_store_steps_wait_served, c_store_steps_fenced (not measured)
    * - Automorphism and conversion unit error events
      - 7
      - 7
@@ -240,9 +298,9 @@ then have not yet been measured by a complete run.
      - 2
      -
    * - Total
-     - 107
+     - 111
      - 98
-     - 9
+     - 13
 
 The four causes that no top-level case reported in the first complete run
 (NTT_SUM, AUT_SUM, SCRUB_DED and MOD_DED) each have a case that makes the
@@ -264,7 +322,27 @@ and the store's limb entries (a new attempt's first burst held by the fence
 while the old attempt has writes outstanding, and a first burst held with
 every limb entry in use). They name ``test-top`` where no single case is
 written for them, so any top-level case may hit them.
-``dv/cov/known_misses.txt`` is empty.
+The four STORE record points sit in the step records of the store engine
+and name ``test-store`` and one top-level case each. The store unit
+testbench fills all sixteen records with two producer-bound steps of each of
+eight jobs and checks that a step of a ninth job is held until a record
+frees. The limb-entry point names transfers:entries_full, a STORE of 36
+limbs whose first write response is held for 12,000 cycles, so that limbs
+behind it keep their entries until all 32 are in use.
+
+In the unit testbenches of the present run, every one of the 51 points that
+names a unit target was hit by it, among them the four STORE record points,
+the store and load step queues seen full, and the key stream held at its
+window. ``test-load`` also hits the four LOAD context and constant points,
+and ``test-spad`` the four yield and longest-wait points, but those name
+top-level cases and wait for them.
+
+``dv/cov/known_misses.txt`` lists one point. c_store_fence_held is at the
+issue stage, after the step records, and the records already hold every
+ready step of a job whose older attempt still has limb entries. The issue
+stage's check is therefore a second guard that no case reaches, and the
+fence itself is covered by c_store_steps_fenced. This is read from the
+design and not proved.
 
 Forced faults
 =============
@@ -387,6 +465,20 @@ counts have not been measured by a complete run. Without coverage,
 the forced-fault counts, each force injecting between 3 and 17 faults that
 the unit took. The top-level testbench with the counts passed Verilator's
 lint with the cover points bound, but it was not built or run.
+
+The run on the present tree (commit 4380aeb, with the case
+transfers:entries_full and the known-miss entry added to the tree while the
+top-level build was still compiling) started at 19:05 UTC on a machine
+shared with seven other builds at a load average of 20 to 30. All eleven
+unit runs passed, ``test-store`` with 44,769 checks and no failure. The two
+top-level coverage builds took 57 and 47 minutes, and the top-level cases
+started at 20:49. When this report was written 101 of the 214 cases had
+run, all of them passing, and the merge, the cover-point check of the
+top-level points and the closing line had not been produced. The top-level
+line and branch figures and the cover points that name top-level cases
+(NTT_SUM, SCRUB_DED and MOD_DED among them) are therefore not measured on
+the present tree, and transfers:entries_full, which is in the run's case
+list, had not yet run.
 
 The following was not measured:
 

@@ -157,7 +157,7 @@ Each figure below names the make target that measured it.
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
-| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the present tree the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
 
@@ -222,9 +222,13 @@ with its reason.
   different. Only M26's proof uses PDR with a negative control, so the
   other proofs should be redone that way.
 * `make coverage` was last completed before the forced-fault counts, the
-  eight new cover points and the store engine's step records, so its
-  figures above are from that run, and a cover point that needs sixteen
-  STORE records at once (`c_store_step_queue_full`) is probably missed now.
+  twelve cover points added since and the store engine's step records. A
+  run on the present tree passed all eleven unit testbenches, but its
+  top-level cases had not finished when the figures above were written, so
+  the merged figures and the cover points that name top-level cases are not
+  measured on the present tree. The store fence point at the issue stage
+  (`c_store_fence_held`) is listed as a known miss, because the step
+  records hold a fenced job's steps before they reach it.
 * The load engine misses 360 MHz at the slow corner before placement by
   -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
   choice, which visits the ports and their two takes one after the other.
