@@ -472,13 +472,17 @@ top-level build was still compiling) started at 19:05 UTC on a machine
 shared with seven other builds at a load average of 20 to 30. All eleven
 unit runs passed, ``test-store`` with 44,769 checks and no failure. The two
 top-level coverage builds took 57 and 47 minutes, and the top-level cases
-started at 20:49. When this report was written 101 of the 214 cases had
-run, all of them passing, and the merge, the cover-point check of the
-top-level points and the closing line had not been produced. The top-level
-line and branch figures and the cover points that name top-level cases
-(NTT_SUM, SCRUB_DED and MOD_DED among them) are therefore not measured on
-the present tree, and transfers:entries_full, which is in the run's case
-list, had not yet run.
+started at 20:49. When this report was written 202 of the 214 cases had
+run, all of them passing, and the merge, the cover-point check and the
+closing line had not been produced, so the top-level line and branch
+figures are not measured on the present tree. The data files of the cases
+that had run show that errors:ntt_sum, ecc:scrub_double and ecc:mod_double
+each report their cause at the top level, transfers:entries_full passed and
+held a first burst with all 32 limb entries in use, and every top-level
+point was hit by its named case except c_load_const_both (both consumers
+requesting a constant block in one cycle), which no case had hit and which
+only ``test-load`` reaches so far. The twelve stress cases still to run
+could change that.
 
 The following was not measured:
 
