@@ -474,8 +474,11 @@ unit runs passed, ``test-store`` with 44,769 checks and no failure. The two
 top-level coverage builds took 57 and 47 minutes, and the top-level cases
 started at 20:49. When this report was written 202 of the 214 cases had
 run, all of them passing, and the merge, the cover-point check and the
-closing line had not been produced, so the top-level line and branch
-figures are not measured on the present tree. The data files of the cases
+closing line had not been produced. The same report script, run by hand
+over the eleven unit data files and those 202 cases, gives 6,399 of 6,400
+lines (100.0%) and 1,962 of 1,966 branches (99.8%), with every unit at
+97.3% of branches or more. These are interim figures, not those of a
+finished ``make coverage``. The data files of the cases
 that had run show that errors:ntt_sum, ecc:scrub_double and ecc:mod_double
 each report their cause at the top level, transfers:entries_full passed and
 held a first burst with all 32 limb entries in use, and every top-level
