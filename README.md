@@ -241,9 +241,13 @@ with its reason.
   free, and has no simulation run of its harness. That a port presents an
   AW only after the burst's push is read from the port's design, not proved.
 * `make coverage` was last completed before the forced-fault counts, the
-  eight new cover points and the store engine's step records, so its
-  figures above are from that run, and a cover point that needs sixteen
-  STORE records at once (`c_store_step_queue_full`) is probably missed now.
+  twelve cover points added since and the store engine's step records. A
+  run on the present tree passed all eleven unit testbenches, but its
+  top-level cases had not finished when the figures above were written, so
+  the merged figures and the cover points that name top-level cases are not
+  measured on the present tree. The store fence point at the issue stage
+  (`c_store_fence_held`) is listed as a known miss, because the step
+  records hold a fenced job's steps before they reach it.
 * The load engine missed 360 MHz at the slow corner before placement by
   -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
   choice, which visited the ports and their two takes one after the other.
