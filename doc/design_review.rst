@@ -259,22 +259,6 @@ through it, and each finding below was fixed in the architecture.
        that do not fill the side are never held back, a beat loses at most
        seven cycles to requests that fill it, a yield lasts at most four
        cycles)
-   * - DR-18
-     - high
-     - A two-operand VMU add over 24 limbs at 2^16 fills the read side while
-       four other jobs each hold a STORE. The yielded beats are split four
-       ways, each job needs about four times the stated budget per limb,
-       and healthy jobs retire FAULT after their retries.
-     - Yielded beats are shared among the streams of each transfer client
-       in rotation, and the watchdog does not count a cycle in which a
-       transfer beat of the job waits for the scratchpad, presented and
-       refused or held in the engine's buffers.
-     - ``make test-top`` (vmu:four_beside_mul and aut:four_beside, four
-       queues' LOAD and STORE jobs beside chained VMU_MUL steps and beside
-       thirteen automorphism steps, all at WDOG_DEFAULT set to the stated
-       1,484 cycles), ``make test-integrity`` (waiting cycles neither count
-       nor restart the watchdog), ``make test-load`` and ``make test-store``
-       (a job is reported waiting only with a refused group or a held beat)
    * - DR-17
      - high
      - A client write to the scrub row in the RAM cycle of the scrub read
@@ -311,10 +295,16 @@ part in the change worked cases through it.
      - Four other jobs' STOREs beside a long two-operand VMU step share one
        yielded side, so each needs about four times the stated budget per
        limb and every watchdog fires.
-     - Yielded beats shared among streams in rotation, and the watchdog
-       skips cycles in which a beat of the job waits for the scratchpad.
-     - ``make test-top`` (vmu:four_beside_mul, aut:four_beside), as for
-       DR-18 above.
+     - Yielded beats are shared among the streams of each transfer client
+       in rotation, and the watchdog does not count a cycle in which a
+       transfer beat of the job waits for the scratchpad, presented and
+       refused or held in the engine's buffers.
+     - ``make test-top`` (vmu:four_beside_mul and aut:four_beside, four
+       queues' LOAD and STORE jobs beside chained VMU_MUL steps and beside
+       thirteen automorphism steps, all at WDOG_DEFAULT set to the stated
+       1,484 cycles), ``make test-integrity`` (waiting cycles neither count
+       nor restart the watchdog), ``make test-load`` and ``make test-store``
+       (a job is reported waiting only with a refused group or a held beat)
    * - DR-19
      - medium
      - A key-stream window of 64 bursts per port fills the tracker pool, so
@@ -333,7 +323,9 @@ part in the change worked cases through it.
        aborted attempt's writes are acknowledged.
      - ``make test-store`` (retry fence with B responses held back and
        memory written on B, both retry steps writing the same limbs, another
-       job completing during the fence), and ``make formal`` (proof E1 of
+       job completing during the fence), ``make test-top``
+       (storeq:retry_same_limb, storeq:abort_many, storeq:reset_two_stores),
+       and ``make formal`` (proof E1 of
        the store steps, issue stage and limb tracking in Formal
        Verification, section Properties and results)
    * - DR-21
@@ -343,4 +335,5 @@ part in the change worked cases through it.
      - STORE steps held as sixteen small records, two per job; buffers and
        trackers go only to a step whose next limb is ready.
      - ``make test-store`` (five jobs with four STOREs waiting on their
-       producers, and a waiting step beside another job's ready step)
+       producers, and a waiting step beside another job's ready step),
+       ``make test-top`` (storeq:five_queues, storeq:behind_ntt)
