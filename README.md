@@ -165,7 +165,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly routing not finished (after clock tree synthesis WC setup +117 ps, hold +38 ps; BC setup +1,244 ps, hold +0.1 ps); automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | netlist after global routing: 34 of 34 checks passed, the fault case (a force on an internal net) left out; not run on the netlist after detailed routing | `make gls-bfly` |
-| Top-level cases against the reference model | | 217 cases: 210 passed, 7 known failures (stress cases stopped by the transfer wait assertion, see known issues), run before that assertion was corrected; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
+| Top-level cases against the reference model | | 254 cases: 254 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 86 rows: 74 killed, 9 that survive their test and are proved equivalent by eqy, 3 listed survivors (M79, M81, M88), none waived (M85 to M88 were run on their own with `dv/mutants/run.sh`); the equivalence proofs run PDR on every partition and were rerun on the present design: `mutants-eqy: 9 passed, 0 failed`, and every row's control gate was found different (`mutants-eqy-controls: 9 failed as they should, 0 did not`); `make mutants` was not rerun | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence) | `make formal` |
@@ -217,13 +217,10 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* Seven stress cases (stress:r2, r14, r20, r30, r40, four_units and
-  ring_wrap) stop on the scratchpad's read-side transfer wait assertion (at
-  most 11 cycles). In stress:r2 a store beat waits longer while only requests
-  that do not fill the read side hold its group, which the yield never holds
-  back; the others were not traced. The assertion now restarts on a grant of
-  such a request, as the arbiter proof counts, but the top-level testbench
-  has not been rebuilt and rerun with it.
+* Beside requests that do not fill their side, which the yield never holds
+  back, a transfer beat's wait has no bound. The scratchpad's read-side
+  wait assertion (at most 11 cycles) therefore restarts its count on every
+  grant of such a request on the beat's group, as the arbiter proof counts.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
