@@ -1199,12 +1199,72 @@ every key limb has passed its checks, or once the job is aborted and the
 stream's reads have completed, so a key stream never holds a context that a
 LOAD needs.
 
-At most 64 data bursts of a key stream are outstanding at the ports, which
-covers about 240 cycles of read latency at four beats per cycle, and at most
-128 bursts of a stream are issued beyond the landed count. Memory returns
-due bursts in any order, so bursts queued beyond the latency only delay the
-oldest one, and the landed count moves only once every earlier burst has
-landed. The second bound leaves room for the bursts that return early.
+The key stream keeps at most 24 data bursts per read port beyond the landed
+count, 96 in all. A data burst is placed only on a port that holds fewer
+than 24 of the stream's bursts not yet passed by the landed count, so a port
+whose bursts return late stops taking new ones while the other ports run on.
+At a fixed read latency of 200 cycles a round trip needs about 58 bursts
+across the ports, and the margin covers the due bursts that memory returns
+out of order. A larger window would only queue other streams' bursts behind
+key bursts in memory and lengthen the drain of an abort. Key trailers are
+single beats and are not counted.
+
+Key switch of 24 limbs at 2^16
+------------------------------
+
+A key switch of a 24-limb ciphertext component at N = 2^16 uses two digits
+of 12 limbs and 12 special moduli, so every digit is extended to 36 limbs
+(the 24 of the ciphertext and the 12 special ones) before the key inner
+product. The 36 extended limbs do not fit one region beside the digits, so
+software tiles them. One tile covers six extended limbs and is one job with a
+64-slot region, which is the whole scratchpad at 2^16. The slots of a tile
+job are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slots
+     - Contents
+   * - 0 to 11
+     - digit 0 in coefficient form (ciphertext limbs 0 to 11)
+   * - 12 to 23
+     - digit 1 in coefficient form (ciphertext limbs 12 to 23)
+   * - 24 to 35
+     - scaled sources of BCU_EXT, then the temporaries of the forward NTT
+   * - 36 to 41
+     - digit 0 in the tile's six limbs, evaluation form
+   * - 42 to 47
+     - digit 1 in the tile's six limbs, evaluation form
+   * - 48 to 53
+     - first result (key half K0) of the tile's six limbs
+   * - 54 to 59
+     - second result (key half K1) of the tile's six limbs
+   * - 60 and 61
+     - key ring (KEY_SLOTS 2, 512 bursts)
+   * - 62 and 63
+     - unused
+
+The six tiles cover ciphertext limbs 0 to 5, 6 to 11, 12 to 17 and 18 to
+23, then special limbs 0 to 5 and 6 to 11. A tile job runs these steps:
+
+#. LOAD of the digits that the tile needs. A digit whose own limbs fall in
+   the tile needs only those limbs, and every other digit is loaded whole.
+#. For each digit whose own limbs fall in the tile, a forward NTT of those
+   limbs into its evaluation slots, with temporaries in slots 24 to 35.
+#. For each other digit, BCU_EXT from its 12 limbs into its six evaluation
+   slots, with scaled sources in slots 24 to 35, then a forward NTT of the
+   six slots in place. The conversion of the second digit waits for the NTT
+   of the first, which uses the same temporaries.
+#. VMU_MAC_KEY over the two digits (TERMS 2, A_d in slots 36 + 6d) with the
+   six key limbs of the tile, results in slots 48 and 54, ring in slot 60.
+#. STORE of both results.
+
+That is at most nine steps. The results of the special limbs are brought
+back to the 24 ciphertext limbs by a following job (inverse NTT, BCU_EXT of
+the special limbs into the ciphertext limbs, forward NTT, VMU_SUB and
+VMU_MULC by the inverse of the special modulus product). The digits are
+loaded once per tile, which adds 4.5 to 6 MiB of limb reads to the 6 MiB of
+key material that each tile streams.
 
 Constant blocks
 ---------------
@@ -1216,10 +1276,13 @@ of W words lies at its 1 KiB aligned address, padded with zero words to
 ceil(W/256) whole bursts, and is followed by a trailer beat with the
 checksum over the padded words in memory order, taken modulo the q of
 FIRST_MOD, with MOD_INDEX FIRST_MOD and LOG_N of the job. Constant words are
-not range checked. The load engine delivers the beats on ``const_beat_t`` in
-any order with their beat index, and pulses ``done`` once the trailer
-passed, after which the unit may use the constants. The two consumers share
-the context in rotating order.
+not range checked. Constant bursts may use any read port. Each port keeps
+room for one burst of constant beats, and a constant data burst is issued only
+to a port whose room is free, so the beats of up to four bursts are in flight
+at once and every beat is accepted on arrival. The load engine delivers the
+beats on ``const_beat_t`` in any order with their beat index, and pulses
+``done`` once the trailer passed, after which the unit may use the
+constants. The two consumers share the context in rotating order.
 
 Automorphism
 ------------
@@ -1846,6 +1909,16 @@ delivered. Key and constant events carry the entry and attempt, and a unit
 ignores beats and counts of any other attempt. Errors of a key stream or a
 constant block are load events (unit 2) whose STEP is the consuming step and
 whose LIMB is the key limb, or 0 for a constant block.
+
+Every read port has 64 trackers, one per AXI ID. The LOAD streams and the
+key stream leave two trackers of every port free, which only descriptor
+fetches and constant bursts may take, so neither ever waits for a port that
+the other streams have filled. The address pipeline chooses a stream and a
+port together and only where the port will take the burst, counting the
+bursts already in the pipeline, so a stream that is held by its window, its
+trackers or a busy AR channel never keeps the pipeline from issuing another
+stream's burst in the same cycle. Data bursts of limbs, keys and constants
+rotate over the ports apart from trailers and descriptor bursts.
 
 Seed writes
 -----------

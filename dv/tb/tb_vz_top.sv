@@ -76,6 +76,81 @@ module tb_vz_top;
   assign irq_enable_seen = host.irq_enable;
 
   // ===========================================================================
+  // Read-port breakdown of the key inner product
+  // ===========================================================================
+
+  // Sampled at the falling edge, where the handshakes of the next rising edge
+  // are settled. An idle R cycle is classed by why the port is not being given
+  // a key burst in that same cycle.
+  logic [AxiPorts-1:0] perf_piped;
+
+  always_comb begin
+    perf_piped = '0;
+    if (dut.u_load.u_burst.s1_q.valid) perf_piped[dut.u_load.u_burst.s1_q.port] = 1'b1;
+    if (dut.u_load.u_burst.s2_q.valid) perf_piped[dut.u_load.u_burst.s2_q.port] = 1'b1;
+    if (dut.u_load.u_burst.s3_q.valid) perf_piped[dut.u_load.u_burst.s3_q.port] = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    longint unsigned started = 0;
+    foreach (busy_beats[p]) started += busy_beats[p];
+    if (started != 0 && rst_n) begin
+      for (int p = 0; p < AxiPorts; p++) begin
+        perf_e cls;
+        if (axi_rsp[p].r_valid && axi_req[p].r_ready) begin
+          cls = PerfBeat;
+        end else if (axi_rsp[p].r_valid) begin
+          cls = PerfSkidFull;
+        end else if (perf_piped[p] ||
+                     (dut.u_load.bsel[vz_load_pkg::KeyStream] && dut.u_load.bsel_port == p)) begin
+          cls = PerfIssuing;
+        end else if (axi_req[p].ar_valid && !axi_rsp[p].ar_ready) begin
+          cls = PerfArWait;
+        end else if (dut.u_load.u_key.state_q != 2'd1 || !dut.u_load.u_key.active ||
+                     dut.u_load.u_key.cur_limb_q >= dut.u_load.u_key.open_ptr_q ||
+                     dut.u_load.u_key.at_trailer) begin
+          cls = PerfStreamIdle;
+        end else if (dut.u_load.u_key.issued_q >= dut.u_load.u_key.limit_q) begin
+          cls = PerfRing;
+        end else if (!dut.u_load.u_key.port_ok[p]) begin
+          cls = PerfWindow;
+        end else if (!dut.u_load.u_burst.room_data[p]) begin
+          cls = PerfTracker;
+        end else begin
+          cls = PerfPipeline;
+        end
+        perf_cnt[p][cls]++;
+      end
+      if (dut.u_vmu.u_issue.req_valid_q && !dut.u_vmu.u_issue.spad_rd_gnt_i) begin
+        vmu_cnt[VmuGrantRefused]++;
+      end else if (dut.u_vmu.u_issue.load) begin
+        vmu_cnt[VmuRead]++;
+      end else if (dut.u_vmu.u_issue.primed_q &&
+                   dut.u_vmu.u_issue.pend_q[dut.u_vmu.u_issue.ptr_q]) begin
+        if (!dut.u_vmu.u_issue.credit_ok) vmu_cnt[VmuCredit]++;
+        else if (!dut.u_vmu.u_issue.key_ok) vmu_cnt[VmuKeyWait]++;
+      end
+    end
+  end
+
+  // key stream aborts, and constant bursts out while port 3 has only its
+  // reserved trackers
+  always @(negedge clk) begin
+    if (rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted) begin
+      key_aborts++;
+      if (dut.u_load.u_key.port_ok == '0) key_full_aborts++;
+      $display("[%0d] KEY stream of job %0d aborted with %0d %0d %0d %0d bursts per port past the landed count",
+               cycle, dut.u_load.u_key.req_q.job, dut.u_load.u_key.port_cnt_q[0],
+               dut.u_load.u_key.port_cnt_q[1], dut.u_load.u_key.port_cnt_q[2],
+               dut.u_load.u_key.port_cnt_q[3]);
+    end
+    if (rst_n && dut.u_load.u_const.trk_cnt_q != '0 &&
+        dut.u_load.gen_port[AxiPorts-1].u_port.trk_free_q <= vz_load_pkg::TrkReserve) begin
+      const_beside_full++;
+    end
+  end
+
+  // ===========================================================================
   // Fault injection into RAMs and the NTT datapath
   // ===========================================================================
 

@@ -408,9 +408,64 @@ module vz_tb_host
     mean = 100.0 * real'(total) / real'(AxiPorts * span);
     $display("[%0d] BUSY read ports over %0d cycles:%s, mean %0.1f%% (%0d beats, target %0d%%)",
              cycle, span, ports, mean, total, min_pct);
+    show_breakdown();
     if (mean < real'(min_pct)) begin
       fail($sformatf("read ports busy %0.1f%% of cycles, below %0d%%", mean, min_pct));
     end
+  endfunction
+
+  // cycles from each AR to the last beat of its burst, over `count` bursts
+  // of 1 KiB from `addr`, checked against a bound
+  function automatic void show_latency(addr_t addr, int unsigned count, int unsigned bound);
+    longint unsigned worst = 0;
+    longint unsigned total = 0;
+    int unsigned     seen = 0;
+    for (int unsigned i = 0; i < count; i++) begin
+      addr_t burst = addr + addr_t'(1024 * i);
+      addr_t last  = burst + addr_t'(15 * 64);
+      if (!ar_taken.exists(burst) || !r_seen.exists(last)) continue;
+      seen++;
+      total += r_seen[last] - ar_taken[burst];
+      if (r_seen[last] - ar_taken[burst] > worst) worst = r_seen[last] - ar_taken[burst];
+    end
+    if (seen == 0) begin
+      fail($sformatf("no burst read at %h", addr));
+      return;
+    end
+    $display("[%0d] LATENCY %0d bursts at %h: AR to last beat mean %0d, worst %0d cycles (bound %0d)",
+             cycle, seen, addr, total / seen, worst, bound);
+    if (worst > bound) fail($sformatf("read latency %0d above %0d at %h", worst, bound, addr));
+  endfunction
+
+  // per port and in total, percent of the cycles counted in each class
+  function automatic void show_breakdown();
+    string           names[NumPerf] = '{"beat", "skid-full", "issuing", "ar-wait", "window",
+                                        "ring", "tracker", "pipeline", "stream-idle"};
+    string           vnames[NumVmuPerf] = '{"reads", "key-wait", "grant-refused", "credit"};
+    longint unsigned sum[NumPerf] = '{default: 0};
+    longint unsigned cycles = 0;
+    string           line;
+    for (int c = 0; c < NumPerf; c++) cycles += perf_snap[0][c];
+    if (cycles == 0) cycles = 1;
+    $display("[%0d] PERF read-port cycles by class over %0d cycles (R idle classed by the issue state of that cycle)",
+             cycle, cycles);
+    line = $sformatf("%-12s", "class");
+    for (int p = 0; p < AxiPorts; p++) line = {line, $sformatf(" %8s", $sformatf("port%0d", p))};
+    $display("[%0d] PERF %s    total", cycle, line);
+    for (int c = 0; c < NumPerf; c++) begin
+      line = $sformatf("%-12s", names[c]);
+      for (int p = 0; p < AxiPorts; p++) begin
+        sum[c] += perf_snap[p][c];
+        line = {line, $sformatf(" %7.1f%%", 100.0 * real'(perf_snap[p][c]) / real'(cycles))};
+      end
+      $display("[%0d] PERF %s %7.1f%%", cycle, line,
+               100.0 * real'(sum[c]) / real'(AxiPorts * cycles));
+    end
+    line = "";
+    for (int v = 0; v < NumVmuPerf; v++) begin
+      line = {line, $sformatf(" %s %0.1f%%", vnames[v], 100.0 * real'(vmu_snap[v]) / real'(cycles))};
+    end
+    $display("[%0d] PERF vector unit key inner product:%s", cycle, line);
   endfunction
 
   // every burst in [low, high) taken exactly once, count bursts in all
@@ -959,6 +1014,20 @@ module vz_tb_host
       "busy_show": begin
         void'($sscanf(line, "%s %h", cmd, a));
         show_busy(int'(a));
+      end
+      "lat_show": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        show_latency(addr_t'(a), int'(b), int'(c));
+      end
+      "key_full_check": begin
+        $display("[%0d] KEY aborts %0d, with every port at its window %0d", cycle, key_aborts,
+                 key_full_aborts);
+        if (key_full_aborts == 0) fail("no key stream was aborted with its window full");
+      end
+      "const_full_check": begin
+        $display("[%0d] CONST cycles with constant bursts out while port 3 had only reserved trackers: %0d",
+                 cycle, const_beside_full);
+        if (const_beside_full == 0) fail("no constant burst was out while port 3 was full");
       end
       "cpl": run_completions();
       "faults": pop_faults();

@@ -210,6 +210,39 @@ package vz_tb_pkg;
   longint unsigned busy_last = 0;
   longint unsigned busy_beats[AxiPorts] = '{default: 0};
 
+  // how each read-port cycle of the busy range was spent, and the vector
+  // unit's key-ring reads; counted from the first beat, kept at the last
+  typedef enum int unsigned {
+    PerfBeat,
+    PerfSkidFull,
+    PerfIssuing,
+    PerfArWait,
+    PerfWindow,
+    PerfRing,
+    PerfTracker,
+    PerfPipeline,
+    PerfStreamIdle,
+    NumPerf
+  } perf_e;
+
+  typedef enum int unsigned {
+    VmuRead,
+    VmuKeyWait,
+    VmuGrantRefused,
+    VmuCredit,
+    NumVmuPerf
+  } vmu_perf_e;
+
+  longint unsigned perf_cnt[AxiPorts][NumPerf] = '{default: '{default: 0}};
+  longint unsigned perf_snap[AxiPorts][NumPerf] = '{default: '{default: 0}};
+  longint unsigned vmu_cnt[NumVmuPerf] = '{default: 0};
+  longint unsigned vmu_snap[NumVmuPerf] = '{default: 0};
+
+  // key stream aborts and constant bursts beside a full port
+  int unsigned     key_aborts = 0;
+  int unsigned     key_full_aborts = 0;
+  longint unsigned const_beside_full = 0;
+
   // fault injection into the design's RAMs and butterflies
   poke_t           spad_poke = '{default: '0};
   poke_t           seed_poke = '{default: '0};
@@ -528,6 +561,8 @@ package vz_tb_pkg;
     if (total == 0) busy_first = cycle;
     busy_last = cycle;
     busy_beats[port]++;
+    perf_snap = perf_cnt;
+    vmu_snap  = vmu_cnt;
   endfunction
 
   // ===========================================================================

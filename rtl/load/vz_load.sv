@@ -184,7 +184,9 @@ module vz_load
   logic       [NumCtx-1:0]               open_done;
   logic       [NumStreams-1:0]           breq_valid;
   load_breq_t [NumStreams-1:0]           breq;
+  logic       [NumStreams-1:0][AxiPorts-1:0] breq_ports;
   logic       [NumStreams-1:0]           bsel;
+  logic       [$clog2(AxiPorts)-1:0]     bsel_port;
   logic       [NumStreams-1:0]           bdrop;
   // the descriptor stream keeps no tracker count of its own
   /* verilator lint_off UNUSEDSIGNAL */
@@ -225,7 +227,8 @@ module vz_load
       .rep_i        (rep[c])
     );
 
-    assign bdrop[c]     = ctx_drop[c];
+    assign bdrop[c]      = ctx_drop[c];
+    assign breq_ports[c] = '1;
     assign ctx_quiet[c] = limb_quiet[c] && !bpending[c];
     assign ctx_halt[c]  = err_halt[c];
     assign err_take[c]  = ctx_take[c];
@@ -277,6 +280,7 @@ module vz_load
   end
 
   assign breq_valid[DescStream] = desc_pend_q;
+  assign breq_ports[DescStream] = '1;
   assign bdrop[DescStream]      = 1'b0;
 
   // ===========================================================================
@@ -284,6 +288,8 @@ module vz_load
   // ===========================================================================
 
   logic          [AxiPorts-1:0]              port_ready;
+  logic          [AxiPorts-1:0][TrkFreeW-1:0] port_trk_free;
+  logic          [AxiPorts-1:0][ArqCntW-1:0] port_arq_free;
   logic          [AxiPorts-1:0]              port_valid;
   load_trk_t                                 port_trk;
   logic          [BeatAddrW-1:0]             port_addr;
@@ -311,11 +317,15 @@ module vz_load
     .rst_ni        (rst_ni),
     .req_valid_i   (breq_valid),
     .req_i         (breq),
+    .req_ports_i   (breq_ports),
     .sel_o         (bsel),
+    .sel_port_o    (bsel_port),
     .drop_i        (bdrop),
     .pending_o     (bpending),
     .alloc_o       (balloc),
     .port_ready_i  (port_ready),
+    .port_trk_free_i (port_trk_free),
+    .port_arq_free_i (port_arq_free),
     .port_valid_o  (port_valid),
     .port_trk_o    (port_trk),
     .port_addr_o   (port_addr),
@@ -333,6 +343,8 @@ module vz_load
       .burst_trk_i    (port_trk),
       .burst_addr_i   (port_addr),
       .burst_single_i (port_single),
+      .trk_free_o     (port_trk_free[p]),
+      .arq_free_o     (port_arq_free[p]),
       .abort_i        (abort_q),
       .ar_o           (ar_o[p]),
       .ar_valid_o     (ar_valid_o[p]),
@@ -741,7 +753,9 @@ module vz_load
     .open_rsp_i      (mod_rd_rsp_i.entry),
     .breq_valid_o    (breq_valid[KeyStream]),
     .breq_o          (breq[KeyStream]),
+    .breq_ports_o    (breq_ports[KeyStream]),
     .bsel_i          (bsel[KeyStream]),
+    .bsel_port_i     (bsel_port),
     .trk_inc_i       (balloc[KeyStream]),
     .trk_dec_i       (trk_dec[KeyStream]),
     .side_i          (side),
@@ -771,10 +785,12 @@ module vz_load
     .open_rsp_i        (mod_rd_rsp_i.entry),
     .breq_valid_o      (breq_valid[ConstStream]),
     .breq_o            (breq[ConstStream]),
+    .breq_ports_o      (breq_ports[ConstStream]),
     .bsel_i            (bsel[ConstStream]),
+    .bsel_port_i       (bsel_port),
     .trk_inc_i         (balloc[ConstStream]),
     .trk_dec_i         (trk_dec[ConstStream]),
-    .side_i            (side[ConstPort]),
+    .side_i            (side),
     .err_o             (const_err)
   );
 

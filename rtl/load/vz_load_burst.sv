@@ -12,13 +12,17 @@ module vz_load_burst
   // streams
   input  logic       [NumStreams-1:0]       req_valid_i,
   input  load_breq_t [NumStreams-1:0]       req_i,
+  input  logic       [NumStreams-1:0][AxiPorts-1:0] req_ports_i,
   output logic       [NumStreams-1:0]       sel_o,
+  output logic       [$clog2(AxiPorts)-1:0] sel_port_o,
   input  logic       [NumStreams-1:0]       drop_i,
   output logic       [NumStreams-1:0]       pending_o,
   output logic       [NumStreams-1:0]       alloc_o,
 
   // ports
   input  logic       [AxiPorts-1:0]         port_ready_i,
+  input  logic       [AxiPorts-1:0][TrkFreeW-1:0] port_trk_free_i,
+  input  logic       [AxiPorts-1:0][ArqCntW-1:0]  port_arq_free_i,
   output logic       [AxiPorts-1:0]         port_valid_o,
   output load_trk_t                         port_trk_o,
   output logic       [BeatAddrW-1:0]        port_addr_o,
@@ -36,12 +40,14 @@ module vz_load_burst
   typedef struct packed {
     logic               valid;
     logic [StreamW-1:0] stream;
+    logic [PortW-1:0]   port;
     load_breq_t         req;
   } stage1_t;
 
   typedef struct packed {
     logic                  valid;
     logic [StreamW-1:0]    stream;
+    logic [PortW-1:0]      port;
     kind_e                 kind;
     logic [LimbW-1:0]      limb;
     logic [BurstIdxW-1:0]  burst;
@@ -61,6 +67,7 @@ module vz_load_burst
   typedef struct packed {
     logic                  valid;
     logic [StreamW-1:0]    stream;
+    logic [PortW-1:0]      port;
     kind_e                 kind;
     logic [LimbW-1:0]      limb;
     logic [BurstIdxW-1:0]  burst;
@@ -80,17 +87,57 @@ module vz_load_burst
   stage1_t            s1_d;
   stage2_t            s2_d;
   stage3_t            s3_d;
-  logic               advance;
   logic [StreamW-1:0] rr_stream_q;
   logic [PortW-1:0]   rr_data_q;
   logic [PortW-1:0]   rr_misc_q;
 
   // ===========================================================================
+  // Port room
+  // ===========================================================================
+
+  // A burst is selected only together with a port that will take it three
+  // cycles later, counting the bursts already in the pipeline for that port.
+  // The pipeline therefore never stalls, and a stream with no room on its
+  // ports is passed over in the same cycle. The LOAD and key streams leave
+  // the reserved trackers of every port to the descriptor and constant
+  // contexts.
+  logic [AxiPorts-1:0][1:0] in_pipe;
+  logic [AxiPorts-1:0]      room_any;
+  logic [AxiPorts-1:0]      room_data;
+
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      in_pipe[p] = 2'(s1_q.valid && (s1_q.port == PortW'(p))) +
+                   2'(s2_q.valid && (s2_q.port == PortW'(p))) +
+                   2'(s3_q.valid && (s3_q.port == PortW'(p)));
+      room_any[p]  = (port_trk_free_i[p] > TrkFreeW'(in_pipe[p])) &&
+                     (port_arq_free_i[p] > ArqCntW'(in_pipe[p]));
+      room_data[p] = (port_trk_free_i[p] > TrkFreeW'(in_pipe[p]) + TrkFreeW'(TrkReserve)) &&
+                     (port_arq_free_i[p] > ArqCntW'(in_pipe[p]));
+    end
+  end
+
+  // ===========================================================================
   // Stream selection
   // ===========================================================================
 
-  logic               any_req;
-  logic [StreamW-1:0] grant;
+  logic [NumStreams-1:0][AxiPorts-1:0] ok_ports;
+  logic [NumStreams-1:0]               eligible;
+  logic                                any_req;
+  logic [StreamW-1:0]                  grant;
+  logic [PortW-1:0]                    rr_port;
+  logic [PortW-1:0]                    port_pick;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumStreams; s++) begin
+      if ((s == DescStream) || (s == ConstStream)) begin
+        ok_ports[s] = req_ports_i[s] & room_any;
+      end else begin
+        ok_ports[s] = req_ports_i[s] & room_data;
+      end
+      eligible[s] = req_valid_i[s] && (ok_ports[s] != '0);
+    end
+  end
 
   always_comb begin
     logic [StreamW:0] idx;
@@ -101,29 +148,55 @@ module vz_load_burst
       if (idx >= (StreamW + 1)'(NumStreams)) begin
         idx = idx - (StreamW + 1)'(NumStreams);
       end
-      if (!any_req && req_valid_i[idx[StreamW-1:0]]) begin
+      if (!any_req && eligible[idx[StreamW-1:0]]) begin
         any_req = 1'b1;
         grant   = idx[StreamW-1:0];
       end
     end
   end
 
+  // data bursts and the single-beat rest rotate over the ports apart
+  assign rr_port = (req_i[grant].kind == KindData) ? rr_data_q : rr_misc_q;
+
+  always_comb begin
+    logic [PortW-1:0] idx;
+    logic             found;
+    found     = 1'b0;
+    port_pick = '0;
+    for (int unsigned i = 0; i < AxiPorts; i++) begin
+      idx = rr_port + PortW'(i);
+      if (!found && ok_ports[grant][idx]) begin
+        found     = 1'b1;
+        port_pick = idx;
+      end
+    end
+  end
+
   always_comb begin
     sel_o = '0;
-    if (advance && any_req) begin
+    if (any_req) begin
       sel_o[grant] = 1'b1;
     end
   end
 
+  assign sel_port_o  = port_pick;
   assign s1_d.valid  = any_req;
   assign s1_d.stream = grant;
+  assign s1_d.port   = port_pick;
   assign s1_d.req    = req_i[grant];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_stream_q <= '0;
-    end else if (advance && any_req) begin
+      rr_data_q   <= '0;
+      rr_misc_q   <= '0;
+    end else if (any_req) begin
       rr_stream_q <= (grant == StreamW'(NumStreams - 1)) ? '0 : grant + 1'b1;
+      if (req_i[grant].kind == KindData) begin
+        rr_data_q <= port_pick + 1'b1;
+      end else begin
+        rr_misc_q <= port_pick + 1'b1;
+      end
     end
   end
 
@@ -144,6 +217,7 @@ module vz_load_burst
     s2_d              = '0;
     s2_d.valid        = s1_q.valid;
     s2_d.stream       = s1_q.stream;
+    s2_d.port         = s1_q.port;
     s2_d.kind         = s1_q.req.kind;
     s2_d.limb         = s1_q.req.limb;
     s2_d.burst        = s1_q.req.burst;
@@ -170,6 +244,7 @@ module vz_load_burst
     s3_d           = '0;
     s3_d.valid     = s2_q.valid;
     s3_d.stream    = s2_q.stream;
+    s3_d.port      = s2_q.port;
     s3_d.kind      = s2_q.kind;
     s3_d.limb      = s2_q.limb;
     s3_d.burst     = s2_q.burst;
@@ -187,43 +262,21 @@ module vz_load_burst
   end
 
   // ===========================================================================
-  // Port choice
+  // Placement
   // ===========================================================================
 
-  logic             s3_drop;
-  logic             s3_fail;
-  logic             s3_place;
-  logic             placed;
-  logic             is_data;
-  logic             pinned;
-  logic [PortW-1:0] rr_port;
-  logic [PortW-1:0] port;
+  logic s3_drop;
+  logic s3_fail;
+  logic placed;
 
-  assign is_data  = (s3_q.kind == KindData);
-  assign s3_drop  = s3_q.valid && drop_i[s3_q.stream];
-  assign s3_fail  = s3_q.valid && !s3_drop && !(s3_q.extent_ok && s3_q.region_ok);
-  assign s3_place = s3_q.valid && !s3_drop && !s3_fail;
-  assign rr_port  = is_data ? rr_data_q : rr_misc_q;
-  assign pinned   = (s3_q.stream == StreamW'(ConstStream));
-
-  always_comb begin
-    logic [PortW-1:0] idx;
-    placed = 1'b0;
-    port   = '0;
-    for (int unsigned i = 0; i < AxiPorts; i++) begin
-      idx = rr_port + PortW'(i);
-      if (!placed && s3_place && port_ready_i[idx] &&
-          (!pinned || (idx == PortW'(ConstPort)))) begin
-        placed = 1'b1;
-        port   = idx;
-      end
-    end
-  end
+  assign s3_drop = s3_q.valid && drop_i[s3_q.stream];
+  assign s3_fail = s3_q.valid && !s3_drop && !(s3_q.extent_ok && s3_q.region_ok);
+  assign placed  = s3_q.valid && !s3_drop && !s3_fail;
 
   always_comb begin
     port_valid_o = '0;
     if (placed) begin
-      port_valid_o[port] = 1'b1;
+      port_valid_o[s3_q.port] = 1'b1;
     end
   end
 
@@ -243,19 +296,6 @@ module vz_load_burst
   assign port_addr_o = s3_q.mem_addr[AxiAddrW-1:6];
 
   assign port_single_o = (s3_q.kind == KindTrailer);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_data_q <= '0;
-      rr_misc_q <= '0;
-    end else if (placed) begin
-      if (is_data) begin
-        rr_data_q <= port + 1'b1;
-      end else begin
-        rr_misc_q <= port + 1'b1;
-      end
-    end
-  end
 
   always_comb begin
     alloc_o = '0;
@@ -284,15 +324,12 @@ module vz_load_burst
   // Pipeline
   // ===========================================================================
 
-  // the three stages move together and stop while no port takes the burst
-  assign advance = !s3_q.valid || s3_drop || s3_fail || placed;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
       s2_q <= '0;
       s3_q <= '0;
-    end else if (advance) begin
+    end else begin
       s1_q <= s1_d;
       s2_q <= s2_d;
       s3_q <= s3_d;
@@ -321,14 +358,19 @@ module vz_load_burst
   a_sel_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(sel_o) && ((sel_o & ~req_valid_i) == '0));
 
-  a_port_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_sel_port_allowed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    any_req |-> req_ports_i[grant][sel_port_o]);
+
+  // the room counted at selection means a placed burst is never refused
+  a_port_takes: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(port_valid_o) && ((port_valid_o & ~port_ready_i) == '0));
 
-  a_stall_holds: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_q.valid && !advance |=> s3_q.valid && $stable(s3_q));
+  a_reserve_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    placed && (s3_q.stream != StreamW'(DescStream)) && (s3_q.stream != StreamW'(ConstStream)) |->
+      port_trk_free_i[s3_q.port] > TrkFreeW'(TrkReserve));
 
   a_placed_region: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    placed && is_data |-> s3_q.reg_addr < RegAguW'(1 << RelAddrW));
+    placed && (s3_q.kind == KindData) |-> s3_q.reg_addr < RegAguW'(1 << RelAddrW));
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

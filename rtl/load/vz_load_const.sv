@@ -37,15 +37,17 @@ module vz_load_const
   // bursts
   output logic                                 breq_valid_o,
   output load_breq_t                           breq_o,
+  output logic [AxiPorts-1:0]                  breq_ports_o,
   input  logic                                 bsel_i,
+  input  logic [$clog2(AxiPorts)-1:0]          bsel_port_i,
 
   // trackers
   input  logic                                 trk_inc_i,
   input  logic [3:0]                           trk_dec_i,
 
-  // beats of the constant port, whose limb and upper burst bits stay zero
+  // beats of every port, whose limb and upper burst bits stay zero here
   /* verilator lint_off UNUSEDSIGNAL */
-  input  load_side_t                           side_i,
+  input  load_side_t  [AxiPorts-1:0]           side_i,
   /* verilator lint_on UNUSEDSIGNAL */
 
   // check failures
@@ -56,6 +58,8 @@ module vz_load_const
   localparam int unsigned TrkCntW  = $clog2(AxiPorts * NumTrk + 1);
   localparam int unsigned DstW     = $clog2(NumConstDst);
   localparam int unsigned PendW    = 4;
+  localparam int unsigned PortW    = $clog2(AxiPorts);
+  localparam int unsigned BufCntW  = ConstBufW + 1;
   localparam logic [MemAguW-1:0] AddrSpace = MemAguW'(1) << AxiAddrW;
   // verilog_format: on
 
@@ -193,9 +197,13 @@ module vz_load_const
     end
   end
 
-  // every burst of the block may be in flight, the consumer has room for all
+  // A data burst takes a port whose beat buffer has no beats reserved. The
+  // trailer is kept in registers, so it may take any port.
+  logic [AxiPorts-1:0] buf_free;
+
   assign at_trailer   = (cur_q == (ConstBurstW + 1)'(blk_q.bursts));
   assign breq_valid_o = active && (cur_q <= (ConstBurstW + 1)'(blk_q.bursts));
+  assign breq_ports_o = at_trailer ? '1 : buf_free;
 
   always_comb begin
     breq_o               = '0;
@@ -221,31 +229,168 @@ module vz_load_const
   end
 
   // ===========================================================================
-  // Beats and checksum
+  // Beat buffers
   // ===========================================================================
 
-  logic          const_data;
-  logic          const_trl;
-  load_sum_in_t  sum_in;
+  // Each port keeps one burst of constant beats, reserved when the burst is
+  // chosen for it, and one beat per cycle leaves towards the consumer.
+  typedef struct packed {
+    logic                  err;
+    logic [ConstBeatW-1:0] beat;
+    logic [AxiDataW-1:0]   data;
+  } cbeat_t;
+
+  logic   [AxiPorts-1:0]                const_data;
+  logic   [AxiPorts-1:0]                const_trl;
+  logic   [AxiPorts-1:0][BufCntW-1:0]   resv_q;
+  logic   [AxiPorts-1:0][BufCntW-1:0]   fill_q;
+  logic   [AxiPorts-1:0][ConstBufW-1:0] wr_ptr_q;
+  logic   [AxiPorts-1:0][ConstBufW-1:0] rd_ptr_q;
+  logic   [AxiPorts-1:0]                buf_rd;
+  cbeat_t [AxiPorts-1:0]                buf_wr_data;
+  cbeat_t [AxiPorts-1:0]                buf_rd_data;
+  logic   [PortW-1:0]                   drain_rr_q;
+  logic                                 drain_any;
+  logic   [PortW-1:0]                   drain_pick;
+  logic                                 out_valid_q;
+  logic   [PortW-1:0]                   out_port_q;
+  logic                                 flush;
+  logic                                 bufs_empty;
+  cbeat_t                               out_beat;
+
+  assign flush = (state_q != ConstRun);
+
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_buf
+    assign const_data[p] = side_i[p].valid && (side_i[p].stream == StreamW'(ConstStream)) &&
+                           (side_i[p].kind == KindData);
+    assign const_trl[p]  = side_i[p].valid && (side_i[p].stream == StreamW'(ConstStream)) &&
+                           (side_i[p].kind == KindTrailer);
+    assign buf_free[p]   = (resv_q[p] == '0);
+    assign buf_rd[p]     = drain_any && (drain_pick == PortW'(p));
+
+    assign buf_wr_data[p] = '{
+        err: side_i[p].err,
+        beat: {side_i[p].burst[ConstBeatW-BeatIdxW-1:0], side_i[p].beat},
+        data: side_i[p].data
+    };
+
+    vz_ram_1r1w #(
+      .Depth (BurstBeats),
+      .Width ($bits(cbeat_t))
+    ) u_buf (
+      .clk_i     (clk_i),
+      .wr_en_i   (const_data[p]),
+      .wr_addr_i (wr_ptr_q[p]),
+      .wr_data_i (buf_wr_data[p]),
+      .rd_en_i   (buf_rd[p]),
+      .rd_addr_i (rd_ptr_q[p]),
+      .rd_data_o (buf_rd_data[p])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        resv_q[p]   <= '0;
+        fill_q[p]   <= '0;
+        wr_ptr_q[p] <= '0;
+        rd_ptr_q[p] <= '0;
+      end else if (flush) begin
+        resv_q[p]   <= '0;
+        fill_q[p]   <= '0;
+        wr_ptr_q[p] <= '0;
+        rd_ptr_q[p] <= '0;
+      end else begin
+        resv_q[p] <= resv_q[p] + (bsel_i && !at_trailer && (bsel_port_i == PortW'(p)) ?
+                                  BufCntW'(BurstBeats) : '0) - BufCntW'(buf_rd[p]);
+        fill_q[p] <= fill_q[p] + BufCntW'(const_data[p]) - BufCntW'(buf_rd[p]);
+        if (const_data[p]) begin
+          wr_ptr_q[p] <= wr_ptr_q[p] + 1'b1;
+        end
+        if (buf_rd[p]) begin
+          rd_ptr_q[p] <= rd_ptr_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [PortW-1:0] idx;
+    drain_any  = 1'b0;
+    drain_pick = '0;
+    for (int unsigned i = 0; i < AxiPorts; i++) begin
+      idx = drain_rr_q + PortW'(i);
+      if (!drain_any && !flush && (fill_q[idx] != '0)) begin
+        drain_any  = 1'b1;
+        drain_pick = idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_rr_q  <= '0;
+      out_valid_q <= 1'b0;
+      out_port_q  <= '0;
+    end else begin
+      out_valid_q <= drain_any;
+      if (drain_any) begin
+        drain_rr_q <= drain_pick + 1'b1;
+        out_port_q <= drain_pick;
+      end
+    end
+  end
+
+  always_comb begin
+    bufs_empty = !out_valid_q;
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      if (fill_q[p] != '0) begin
+        bufs_empty = 1'b0;
+      end
+    end
+  end
+
+  assign out_beat = buf_rd_data[out_port_q];
+
+  // ===========================================================================
+  // Checksum
+  // ===========================================================================
+
+  logic               out_data;
+  logic               trl_any;
+  logic [WordW-1:0]   trl_word;
+  logic [ModIdxW-1:0] trl_mod;
+  logic [LogNW-1:0]   trl_log;
+  load_sum_in_t       sum_in;
   // constant words are not range checked
   /* verilator lint_off UNUSEDSIGNAL */
-  load_range_t   range_res;
+  load_range_t        range_res;
   /* verilator lint_on UNUSEDSIGNAL */
   // one block at a time, so the entry field stays zero
   /* verilator lint_off UNUSEDSIGNAL */
-  load_contrib_t contrib;
+  load_contrib_t      contrib;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign const_data = side_i.valid && (side_i.stream == StreamW'(ConstStream)) &&
-                      (side_i.kind == KindData);
-  assign const_trl  = side_i.valid && (side_i.stream == StreamW'(ConstStream)) &&
-                      (side_i.kind == KindTrailer);
+  assign out_data = out_valid_q && !flush;
+
+  always_comb begin
+    trl_any  = 1'b0;
+    trl_word = '0;
+    trl_mod  = '0;
+    trl_log  = '0;
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      if (const_trl[p]) begin
+        trl_any  = 1'b1;
+        trl_word = side_i[p].data[WordW-1:0];
+        trl_mod  = side_i[p].data[WordW+:ModIdxW];
+        trl_log  = side_i[p].data[WordW+8+:LogNW];
+      end
+    end
+  end
 
   always_comb begin
     sum_in       = '0;
-    sum_in.valid = const_data;
-    sum_in.pos   = {side_i.burst, side_i.beat};
-    sum_in.data  = side_i.data;
+    sum_in.valid = out_data;
+    sum_in.pos   = PosW'(out_beat.beat);
+    sum_in.data  = out_beat.data;
   end
 
   vz_load_sum u_sum (
@@ -272,13 +417,13 @@ module vz_load_const
       cnt_q       <= '0;
       sum_pend_q  <= '0;
     end else begin
-      sum_pend_q <= sum_pend_q + PendW'(const_data) - PendW'(contrib.valid);
+      sum_pend_q <= sum_pend_q + PendW'(out_data) - PendW'(contrib.valid);
       if (take) begin
         trl_valid_q <= 1'b0;
         acc_q       <= '0;
         cnt_q       <= '0;
       end else begin
-        if (const_trl) begin
+        if (trl_any) begin
           trl_valid_q <= 1'b1;
         end
         if (contrib.valid) begin
@@ -290,26 +435,25 @@ module vz_load_const
   end
 
   always_ff @(posedge clk_i) begin
-    if (const_trl) begin
-      trl_checksum_q  <= side_i.data[WordW-1:0];
-      trl_mod_index_q <= side_i.data[WordW+:ModIdxW];
-      trl_log_n_q     <= side_i.data[WordW+8+:LogNW];
+    if (trl_any) begin
+      trl_checksum_q  <= trl_word;
+      trl_mod_index_q <= trl_mod;
+      trl_log_n_q     <= trl_log;
     end
   end
 
-  // beats go out one cycle after the port took them, a beat with an error
-  // response is dropped and its error reported instead
+  // a beat with an error response is dropped and its error reported instead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       const_beat_o <= '0;
     end else begin
       for (int unsigned d = 0; d < NumConstDst; d++) begin
-        const_beat_o[d].valid   <= const_data && !side_i.err && (blk_q.dst == DstW'(d));
+        const_beat_o[d].valid   <= out_data && !out_beat.err && (blk_q.dst == DstW'(d));
         const_beat_o[d].done    <= pass && (blk_q.dst == DstW'(d));
         const_beat_o[d].job     <= blk_q.job;
         const_beat_o[d].attempt <= blk_q.attempt;
-        const_beat_o[d].beat    <= {side_i.burst[ConstBeatW-BeatIdxW-1:0], side_i.beat};
-        const_beat_o[d].data    <= side_i.data;
+        const_beat_o[d].beat    <= out_beat.beat;
+        const_beat_o[d].data    <= out_beat.data;
       end
     end
   end
@@ -409,7 +553,8 @@ module vz_load_const
     end
   end
 
-  assign quiet = (trk_cnt_q == '0) && !pending_i && (sum_pend_q == '0) && !red_pend_q &&
+  assign quiet = bufs_empty && (trk_cnt_q == '0) && !pending_i && (sum_pend_q == '0) &&
+                 !red_pend_q &&
                  !lookup_pend_q;
 
   // a failed block waits for the abort that its error brings
@@ -451,7 +596,7 @@ module vz_load_const
 
   a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({const_req_i[0].valid, const_req_i[1].valid, bsel_i, open_gnt_i,
-                 open_done_i, trk_inc_i, trk_dec_i, side_i.valid}));
+                 open_done_i, trk_inc_i, trk_dec_i, const_data, const_trl}));
 
   a_req_fields: assert property (@(posedge clk_i) disable iff (!rst_ni)
     take |-> (const_req_i[pick].bursts != '0) &&
@@ -474,10 +619,23 @@ module vz_load_const
 
   // the context runs one block, so no beat arrives while it is idle
   a_beats_running: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    side_i.valid && (side_i.stream == StreamW'(ConstStream)) |-> (state_q != ConstIdle));
+    (const_data != '0) || (const_trl != '0) |-> (state_q != ConstIdle));
 
-  a_beat_in_block: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    const_data |-> side_i.burst < BurstIdxW'(blk_q.bursts));
+  a_one_trailer: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(const_trl));
+
+  a_data_port_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bsel_i && !at_trailer |-> buf_free[bsel_port_i]);
+
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_buf_asserts
+    a_beat_in_block: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      const_data[p] |-> side_i[p].burst < BurstIdxW'(blk_q.bursts));
+
+    // beats never outrun their reservation, so the buffer never overflows
+    a_fill_reserved: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q == ConstRun) |-> (fill_q[p] <= resv_q[p]) &&
+                                (resv_q[p] <= BufCntW'(BurstBeats)));
+  end
 
   a_cnt_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cnt_q <= {blk_q.bursts, BeatIdxW'(0)});

@@ -39,7 +39,9 @@ module vz_load_key
   // bursts
   output logic                                  breq_valid_o,
   output load_breq_t                            breq_o,
+  output logic [AxiPorts-1:0]                   breq_ports_o,
   input  logic                                  bsel_i,
+  input  logic [$clog2(AxiPorts)-1:0]           bsel_port_i,
 
   // trackers
   input  logic                                  trk_inc_i,
@@ -65,6 +67,7 @@ module vz_load_key
   localparam int unsigned PairW     = KeyContribW + 1;
   localparam int unsigned IncNW     = 3;
   localparam int unsigned PortCntW  = $clog2(AxiPorts + 1);
+  localparam int unsigned PortW     = $clog2(AxiPorts);
   localparam int unsigned GroupCntW = $clog2(NumGroups + 1);
   localparam logic [MemAguW-1:0] AddrSpace = MemAguW'(1) << AxiAddrW;
   // verilog_format: on
@@ -212,7 +215,8 @@ module vz_load_key
   logic [KeyPtrW-1:0]   issued_q;
   logic [KeyPtrW-1:0]   released_q;
   logic [KeyPtrW-1:0]   limit_q;
-  logic [KeySlotW:0]    inflight_q;
+  logic [AxiPorts-1:0][KeyPortCntW-1:0] port_cnt_q;
+  logic [AxiPorts-1:0]  port_ok;
   logic [KeyPtrW-1:0]   landed_q;
   logic                 at_trailer;
   logic                 data_ok;
@@ -220,21 +224,22 @@ module vz_load_key
   logic                 land;
   logic                 ring_wrap;
 
-  // Memory returns due bursts in any order, so bursts queued beyond the read
-  // latency only delay the oldest one and hold up the landed count. Data
-  // bursts wait while the ports hold as many key bursts as the latency needs,
-  // and the landing window keeps room for bursts that return early.
-  logic [TrkCntW-1:0]   port_out_q;
-  logic                 port_room;
-
+  // A data burst goes only to a port that holds fewer than its share of
+  // key bursts past the landed count. Memory returns due bursts in any
+  // order, so a deeper window would only queue other streams' bursts behind
+  // key bursts and lengthen the drain after an abort.
   assign at_trailer = (cur_burst_q == limb_bursts_q);
-  assign port_room  = (port_out_q < TrkCntW'(KeyPortMax));
-  assign data_ok    = (issued_q < limit_q) && !inflight_q[KeySlotW] && port_room;
+  assign data_ok    = (issued_q < limit_q) && (port_ok != '0);
   assign ring_wrap  = (ring_pos_q == ring_q - 1'b1);
   assign issue_data = bsel_i && !at_trailer;
 
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_ok
+    assign port_ok[p] = (port_cnt_q[p] < KeyPortCntW'(KeyPortWin));
+  end
+
   assign breq_valid_o = active && (cur_limb_q < req_q.limbs) && (cur_limb_q < open_ptr_q) &&
                         (at_trailer || data_ok);
+  assign breq_ports_o = at_trailer ? '1 : port_ok;
 
   always_comb begin
     breq_o               = '0;
@@ -257,8 +262,6 @@ module vz_load_key
       cur_burst_q <= '0;
       ring_pos_q  <= '0;
       issued_q    <= '0;
-      inflight_q  <= '0;
-      port_out_q  <= '0;
       released_q  <= '0;
       limit_q     <= '0;
     end else if (take) begin
@@ -266,15 +269,11 @@ module vz_load_key
       cur_burst_q <= '0;
       ring_pos_q  <= '0;
       issued_q    <= '0;
-      inflight_q  <= '0;
-      port_out_q  <= '0;
       released_q  <= '0;
       limit_q     <= '0;
     end else begin
       released_q <= key_rel_i.released;
       limit_q    <= released_q + KeyPtrW'(ring_q);
-      inflight_q <= inflight_q + (KeySlotW + 1)'(issue_data) - (KeySlotW + 1)'(land);
-      port_out_q <= port_out_q + TrkCntW'(bsel_i) - TrkCntW'(trk_dec_i);
       if (bsel_i) begin
         cur_burst_q <= at_trailer ? '0 : cur_burst_q + 1'b1;
         cur_limb_q  <= at_trailer ? cur_limb_q + 1'b1 : cur_limb_q;
@@ -306,24 +305,43 @@ module vz_load_key
 
   // Beats of one burst may be written in any order. A burst has landed when
   // its sixteen beats are in, and the landed count only passes whole bursts.
-  logic [KeyBurstW-1:0]                        bl_q [KeyWin];
+  logic [KeyBurstW-1:0]                        bl_q [KeySlots];
+  logic [PortW-1:0]                            bp_q [KeySlots];
   logic [NumGroups-1:0]                        wr_hit_q;
   logic [NumGroups-1:0][KeySlotW-1:0]          wr_slot_q;
-  logic [KeyWin-1:0][LandCntW-1:0]             land_cnt_q;
-  logic [KeyWin-1:0][GroupCntW-1:0]            land_inc;
+  logic [KeySlots-1:0][LandCntW-1:0]           land_cnt_q;
+  logic [KeySlots-1:0][GroupCntW-1:0]          land_inc;
   logic [KeySlotW-1:0]                         land_slot;
+  logic [PortW-1:0]                            land_port;
 
   assign land_slot = landed_q[KeySlotW-1:0];
   assign land      = (land_cnt_q[land_slot] == LandCntW'(BurstBeats));
+  assign land_port = bp_q[land_slot];
 
   always_ff @(posedge clk_i) begin
     if (issue_data) begin
       bl_q[issued_q[KeySlotW-1:0]] <= cur_burst_q;
+      bp_q[issued_q[KeySlotW-1:0]] <= bsel_port_i;
+    end
+  end
+
+  // key bursts per port, from the choice of the port to the landed count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_cnt_q <= '0;
+    end else if (take) begin
+      port_cnt_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        port_cnt_q[p] <= port_cnt_q[p] +
+                         KeyPortCntW'(issue_data && (bsel_port_i == PortW'(p))) -
+                         KeyPortCntW'(land && (land_port == PortW'(p)));
+      end
     end
   end
 
   always_comb begin
-    for (int unsigned s = 0; s < KeyWin; s++) begin
+    for (int unsigned s = 0; s < KeySlots; s++) begin
       land_inc[s] = '0;
       for (int unsigned g = 0; g < NumGroups; g++) begin
         if (wr_hit_q[g] && (wr_slot_q[g] == KeySlotW'(s))) begin
@@ -348,7 +366,7 @@ module vz_load_key
         land_cnt_q <= '0;
         landed_q   <= '0;
       end else begin
-        for (int unsigned s = 0; s < KeyWin; s++) begin
+        for (int unsigned s = 0; s < KeySlots; s++) begin
           if (land && (land_slot == KeySlotW'(s))) begin
             land_cnt_q[s] <= '0;
           end else begin
@@ -732,17 +750,22 @@ module vz_load_key
   a_landed_issued: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == KeyRun) |-> landed_q <= issued_q);
 
-  a_inflight_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inflight_q <= (KeySlotW + 1)'(KeyWin));
+  // the landing slots outnumber the bursts past the landed count
+  a_window_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == KeyRun) |-> (issued_q - landed_q) <= KeyPtrW'(KeyWin));
 
-  // trailers pass the port bound, at most one per open key limb
-  a_port_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    port_out_q <= TrkCntW'(KeyPortMax + KeyLimbWin));
+  a_data_port_ok: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_data |-> port_ok[bsel_port_i]);
 
-  a_port_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    {1'b0, port_out_q} + (TrkCntW + 1)'(bsel_i) >= (TrkCntW + 1)'(trk_dec_i));
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_cnt_asserts
+    a_port_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_cnt_q[p] <= KeyPortCntW'(KeyPortWin));
 
-  for (genvar s = 0; s < KeyWin; s++) begin : gen_land_asserts
+    a_port_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      land && (land_port == PortW'(p)) |-> (port_cnt_q[p] != '0));
+  end
+
+  for (genvar s = 0; s < KeySlots; s++) begin : gen_land_asserts
     a_land_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
       land_cnt_q[s] <= LandCntW'(BurstBeats));
   end

@@ -61,11 +61,21 @@ package vz_load_pkg;
   localparam int unsigned SkidCntW   = $clog2(SkidDepth + 1);
   localparam int unsigned GroupDepth = 2;
 
-  // key stream: bursts issued past the landed count, bursts at the ports,
-  // key limbs open at once
-  localparam int unsigned KeyWin      = 128;
+  // trackers each port keeps for the descriptor and constant contexts
+  localparam int unsigned TrkReserve  = 2;
+  localparam int unsigned TrkFreeW    = TrkW + 1;
+
+  // AR queue per port, deep enough for every burst in the address pipeline
+  localparam int unsigned ArqDepth    = 4;
+  localparam int unsigned ArqCntW     = $clog2(ArqDepth + 1);
+
+  // key stream: landing slots, bursts per port past the landed count, key
+  // limbs open at once
+  localparam int unsigned KeySlots    = 128;
   localparam int unsigned KeySlotW    = 7;
-  localparam int unsigned KeyPortMax  = 64;
+  localparam int unsigned KeyPortWin  = 24;
+  localparam int unsigned KeyWin      = AxiPorts * KeyPortWin;
+  localparam int unsigned KeyPortCntW = 5;
   localparam int unsigned KeyLimbWin  = 4;
   localparam int unsigned KeyLimbW    = 2;
   localparam int unsigned KeyBurstW   = 13;
@@ -73,8 +83,9 @@ package vz_load_pkg;
   localparam int unsigned KeyContribW = KeyPosW + BeatIdxW + BeatSumW + 1;
   localparam int unsigned KeyAccW     = 80;
 
-  // constant bursts all use one port, so their beats arrive one per cycle
-  localparam int unsigned ConstPort   = AxiPorts - 1;
+  // constant beats wait per port, one burst each, for the single consumer
+  // output
+  localparam int unsigned ConstBufW   = BeatIdxW;
 
   // scratchpad write tag: LOAD limb entry, or key flag and landing slot
   localparam int unsigned WrTagW      = KeySlotW + 1;

@@ -16,6 +16,8 @@ module vz_load_port
   input  load_trk_t              burst_trk_i,
   input  logic [BeatAddrW-1:0]   burst_addr_i,
   input  logic                   burst_single_i,
+  output logic [TrkFreeW-1:0]    trk_free_o,
+  output logic [ArqCntW-1:0]     arq_free_o,
 
   // job state
   input  logic [NumJobs-1:0]     abort_i,
@@ -70,6 +72,7 @@ module vz_load_port
   logic [TrkW-1:0]   trk_free_idx;
   logic              alloc;
   logic              arq_in_ready;
+  logic [ArqCntW-1:0] arq_count;
   ar_entry_t         arq_in;
 
   always_comb begin
@@ -113,7 +116,7 @@ module vz_load_port
   logic      ar_valid_q;
 
   vz_fifo #(
-    .Depth  (2),
+    .Depth  (ArqDepth),
     .data_t (ar_entry_t)
   ) u_ar_fifo (
     .clk_i       (clk_i),
@@ -125,10 +128,7 @@ module vz_load_port
     .out_valid_o (arq_valid),
     .out_ready_i (arq_pop),
     .out_data_o  (arq_head),
-    // the queue is used through its handshakes only
-    /* verilator lint_off PINCONNECTEMPTY */
-    .count_o     ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .count_o     (arq_count)
   );
 
   assign head_skip = arq_valid && !arq_head.desc && abort_i[arq_head.job];
@@ -328,6 +328,23 @@ module vz_load_port
     end
   end
 
+  // free trackers and AR queue entries, for the port choice upstream
+  logic [TrkFreeW-1:0] trk_free_q;
+  logic [1:0]          trk_frees;
+
+  assign trk_frees = 2'(head_skip) + 2'(last_free_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_free_q <= TrkFreeW'(NumTrk);
+    end else begin
+      trk_free_q <= trk_free_q - TrkFreeW'(alloc) + TrkFreeW'(trk_frees);
+    end
+  end
+
+  assign trk_free_o = trk_free_q;
+  assign arq_free_o = ArqCntW'(ArqDepth) - arq_count;
+
   // ===========================================================================
   // Skid buffer
   // ===========================================================================
@@ -403,6 +420,9 @@ module vz_load_port
 
   a_burst_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
     burst_valid_i |-> burst_ready_o);
+
+  a_trk_free_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(trk_free_q) == NumTrk - $countones(trk_valid_q));
 
   a_trk_no_double_alloc: assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc |-> !trk_valid_q[trk_free_idx]);

@@ -14,6 +14,14 @@ from vzmodel.engine import Abort
 LARGEST_Q_2_17 = 0xFFF00001
 TWO_OPERAND = {"add": vmu.add, "sub": vmu.sub, "mul": vmu.mul}
 BUSY_TARGET = 85
+# bursts per port that the key stream keeps past its landed count
+KEY_PORT_WINDOW = 24
+# a read latency that the window of every port cannot cover
+SLOW_LATENCY = 2 * KEY_PORT_WINDOW * 16
+# a read latency at which a LOAD alone fills the trackers of every port
+FULL_LATENCY = 1500
+# DR-19: the latency another stream saw behind a window of 64 bursts per port
+BESIDE_BOUND = 1024
 RESET_HOLD = 5
 LANE_FORCE_CYCLES = 30
 # a 2^12 limb at one cycle in eight of the read side, the longest memory
@@ -170,8 +178,8 @@ def long_mul_job(case, queue, log_n, mods, repeats):
     return job, b
 
 
-def transfer_job(case, queue, log_n, mods, wdog_budget):
-    src = case.limbs(log_n, mods)
+def transfer_job(case, queue, log_n, mods, wdog_budget, src=None):
+    src = src or case.limbs(log_n, mods)
     out = case.out_limbs(log_n, mods)
     job = queue.job(log_n=log_n, region_slots=len(mods), window=Case.window_of(out),
                     wdog_budget=wdog_budget)
@@ -219,6 +227,45 @@ def busy_program(keys):
         emit.finish(script, case, out)
 
     return program
+
+
+def key_abort_program(script, case, out):
+    """Every job runs as usual; the key stream must have been aborted once
+    with every port at its window."""
+    emit.setup(script, case)
+    emit.doorbells(script, case)
+    script.add("cpl")
+    script.add("key_full_check")
+    emit.finish(script, case, out)
+
+
+def beside_key_program(keys, other, src):
+    """The second queue is rung once the key stream runs; the latency of its
+    descriptor burst and of its LOAD bursts is printed and bounded."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("wait_r", keys.burst_addr(0, 32, 0))
+        script.add("doorbell", other.qid, 1, 1)
+        script.add("cpl")
+        script.add("lat_show", other.dr_base, 1, BESIDE_BOUND)
+        for limb in range(src.count):
+            script.add("lat_show", src.limb_addr(limb), 4 * src.n // spec.BURST_BYTES,
+                       BESIDE_BOUND)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def const_full_program(script, case, out):
+    """Both queues at once; a constant burst must have been out while port 3
+    had only its reserved trackers free."""
+    emit.setup(script, case)
+    emit.doorbells(script, case)
+    script.add("cpl")
+    script.add("const_full_check")
+    emit.finish(script, case, out)
 
 
 def key_reset_program(keys):
@@ -318,7 +365,7 @@ def rule_job(case, queue, variant, mods):
 # -----------------------------------------------------------------------------
 
 def build(variant, seed):
-    full = variant.startswith(("keyswitch_64k", "perf_"))
+    full = variant.startswith(("keyswitch_64k", "perf_", "key_beside"))
     case = Case("vmu:%s" % variant, seed,
                 spad_rows=spec.FULL_SPAD_ROWS if full else spec.SIM_SPAD_ROWS)
     queue = case.queue(0, dr_size_log=2, cr_size_log=2)
@@ -441,14 +488,49 @@ def build(variant, seed):
         case.timeout = 400_000
 
     elif variant.startswith("perf_d"):
-        # DR-3, DR-15: four limbs at 2^16, digits already loaded
-        digits = int(variant[len("perf_d"):])
-        case.read_latency = (200, 200)
+        # DR-3, DR-15: four limbs at 2^16, digits already loaded; the _rand
+        # forms draw each latency up to 200 cycles and reorder across IDs
+        digits = int(variant[len("perf_d"):].partition("_")[0])
+        case.read_latency = (1, 200) if variant.endswith("_rand") else (200, 200)
         case.backpressure = (0, 0, 0, 0, 0)
         _, keys = mac_key_job(case, queue, 16, moduli(case, 16, 4), digits, 2)
         case.program = busy_program(keys)
         case.timeout = 1_000_000
         case.idle_wait = 40_000
+
+    elif variant == "key_abort_full":
+        # DR-19: an SLVERR in the second key limb while every port holds its
+        # window, then the retry
+        case.read_latency = (SLOW_LATENCY, SLOW_LATENCY)
+        case.backpressure = (0, 0, 0, 0, 0)
+        _, keys = mac_key_job(case, queue, 13, moduli(case, 13, 3), 2, 2)
+        case.read_error(keys.burst_addr(1, 20, 1) + 5 * spec.BEAT_BYTES, spec.RESP_SLVERR, 1)
+        case.program = key_abort_program
+        case.timeout = 400_000
+
+    elif variant == "key_beside_latency":
+        # DR-19: another queue's descriptor fetch and LOAD during a key stream
+        case.read_latency = (200, 200)
+        case.backpressure = (0, 0, 0, 0, 0)
+        _, keys = mac_key_job(case, queue, 16, moduli(case, 16, 4), 1, 2)
+        other = case.queue(1, dr_size_log=2, cr_size_log=2)
+        mods = moduli(case, 12, 4, first=10)
+        src = case.limbs(12, mods)
+        transfer_job(case, other, 12, mods, 0, src=src)
+        case.program = beside_key_program(keys, other, src)
+        case.timeout = 1_000_000
+        case.idle_wait = 40_000
+
+    elif variant == "const_port3_full":
+        # a LOAD of three 2^16 limbs fills every port at this latency while
+        # the other queue's constant block and LOAD are in flight
+        case.read_latency = (FULL_LATENCY, FULL_LATENCY)
+        case.backpressure = (0, 0, 0, 0, 0)
+        transfer_job(case, queue, 16, moduli(case, 16, 3), 0)
+        other = case.queue(1, dr_size_log=2, cr_size_log=2)
+        mulc_job(case, other, 12, moduli(case, 12, 3, first=10))
+        case.program = const_full_program
+        case.timeout = 400_000
 
     elif variant.startswith("rule_"):
         # the rejected job, a good job, and one that waits on both
