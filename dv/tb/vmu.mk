@@ -4,7 +4,6 @@
 
 KEY_LIST      := dv/tests/cases/keyswitch.list
 KEY_PERF_LIST := dv/tests/cases/keyswitch_perf.list
-PERF_LATENCY  := 200
 
 .PHONY: test-keyswitch perf-keyswitch
 
@@ -21,12 +20,14 @@ endef
 test-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
 	$(call run_key_list,$(KEY_LIST),,keyswitch)
 
-# one, two and three digits at a fixed read latency
+# one, two and three digits at a fixed read latency, and at latencies drawn
+# up to the same bound (the _rand cases set their own latency)
 perf-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
-	$(call run_key_list,$(KEY_PERF_LIST),+read_latency=$(PERF_LATENCY),keyswitch_perf); \
+	$(call run_key_list,$(KEY_PERF_LIST),,keyswitch_perf); \
 	status=$$?; \
 	for log in $(TB_BUILD)/vmu_perf_d*/sim.log; do \
 	  line=$$(grep -h 'BUSY' $$log | sed 's/^\[[0-9]*\] //'); \
 	  echo "$$(basename $$(dirname $$log)): $${line:-no measurement}"; \
+	  grep -h 'PERF' $$log | sed 's/^\[[0-9]*\] /  /'; \
 	done; \
 	exit $$status

@@ -155,7 +155,7 @@ module vz_load_burst
     end
   end
 
-  // data bursts and the single-beat rest rotate over the ports apart
+  // data bursts rotate over the ports apart from trailers and descriptors
   assign rr_port = (req_i[grant].kind == KindData) ? rr_data_q : rr_misc_q;
 
   always_comb begin

@@ -365,7 +365,8 @@ def rule_job(case, queue, variant, mods):
 # -----------------------------------------------------------------------------
 
 def build(variant, seed):
-    full = variant.startswith(("keyswitch_64k", "perf_", "key_beside"))
+    full = variant.startswith(("keyswitch_64k", "perf_", "key_beside", "key_abort_full",
+                               "const_port3"))
     case = Case("vmu:%s" % variant, seed,
                 spad_rows=spec.FULL_SPAD_ROWS if full else spec.SIM_SPAD_ROWS)
     queue = case.queue(0, dr_size_log=2, cr_size_log=2)
