@@ -136,7 +136,7 @@ module tb_vz_top;
   // key stream aborts, and constant bursts out while port 3 has only its
   // reserved trackers
   always @(negedge clk) begin
-    if (rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted) begin
+    if (powered && rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted) begin
       key_aborts++;
       if (dut.u_load.u_key.port_ok == '0) key_full_aborts++;
       $display("[%0d] KEY stream of job %0d aborted with %0d %0d %0d %0d bursts per port past the landed count",
@@ -144,7 +144,7 @@ module tb_vz_top;
                dut.u_load.u_key.port_cnt_q[1], dut.u_load.u_key.port_cnt_q[2],
                dut.u_load.u_key.port_cnt_q[3]);
     end
-    if (rst_n && dut.u_load.u_const.trk_cnt_q != '0 &&
+    if (powered && rst_n && dut.u_load.u_const.trk_cnt_q != '0 &&
         dut.u_load.gen_port[AxiPorts-1].u_port.trk_free_q <= vz_load_pkg::TrkReserve) begin
       const_beside_full++;
     end
