@@ -501,10 +501,11 @@ def build(variant, seed):
 
     elif variant == "key_abort_full":
         # DR-19: an SLVERR in the second key limb while every port holds its
-        # window, then the retry
+        # window, then the retry; a ring of four 2^13 slots (128 bursts)
+        # leaves the window as the only bound
         case.read_latency = (SLOW_LATENCY, SLOW_LATENCY)
         case.backpressure = (0, 0, 0, 0, 0)
-        _, keys = mac_key_job(case, queue, 13, moduli(case, 13, 3), 2, 2)
+        _, keys = mac_key_job(case, queue, 13, moduli(case, 13, 3), 2, 4)
         case.read_error(keys.burst_addr(1, 20, 1) + 5 * spec.BEAT_BYTES, spec.RESP_SLVERR, 1)
         case.program = key_abort_program
         case.timeout = 400_000
