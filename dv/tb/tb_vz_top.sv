@@ -112,6 +112,8 @@ module tb_vz_top;
           cls = PerfStreamIdle;
         end else if (dut.u_load.u_key.issued_q >= dut.u_load.u_key.limit_q) begin
           cls = PerfRing;
+        end else if (!dut.u_load.u_key.slot_free) begin
+          cls = PerfSlots;
         end else if (!dut.u_load.u_key.port_ok[p]) begin
           cls = PerfWindow;
         end else if (!dut.u_load.u_burst.room_data[p]) begin
@@ -139,7 +141,7 @@ module tb_vz_top;
     if (powered && rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted) begin
       key_aborts++;
       if (dut.u_load.u_key.port_ok == '0) key_full_aborts++;
-      $display("[%0d] KEY stream of job %0d aborted with %0d %0d %0d %0d bursts per port past the landed count",
+      $display("[%0d] KEY stream of job %0d aborted with %0d %0d %0d %0d bursts in flight per port",
                cycle, dut.u_load.u_key.req_q.job, dut.u_load.u_key.port_cnt_q[0],
                dut.u_load.u_key.port_cnt_q[1], dut.u_load.u_key.port_cnt_q[2],
                dut.u_load.u_key.port_cnt_q[3]);

@@ -440,7 +440,7 @@ module vz_tb_host
   // per port and in total, percent of the cycles counted in each class
   function automatic void show_breakdown();
     string           names[NumPerf] = '{"beat", "skid-full", "issuing", "ar-wait", "window",
-                                        "ring", "tracker", "pipeline", "stream-idle"};
+                                        "ring", "slots", "tracker", "pipeline", "stream-idle"};
     string           vnames[NumVmuPerf] = '{"reads", "key-wait", "grant-refused", "credit"};
     longint unsigned sum[NumPerf] = '{default: 0};
     longint unsigned cycles = 0;

@@ -219,6 +219,7 @@ package vz_tb_pkg;
     PerfArWait,
     PerfWindow,
     PerfRing,
+    PerfSlots,
     PerfTracker,
     PerfPipeline,
     PerfStreamIdle,

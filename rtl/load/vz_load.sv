@@ -194,6 +194,12 @@ module vz_load
   logic       [NumStreams-1:0]           balloc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [NumErrCtx-1:0][3:0]       trk_dec;
+  // only the key stream counts lost bursts per port
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NumStreams-1:0]           blost;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [$clog2(AxiPorts)-1:0]     blost_port;
+  logic       [AxiPorts-1:0][1:0]        key_free;
   logic       [NumCtx-1:0][LimbW-1:0]    rep_limb;
   logic       [NumCtx-1:0]               rep;
   logic       [NumCtx-1:0]               limb_quiet;
@@ -323,6 +329,8 @@ module vz_load
     .drop_i        (bdrop),
     .pending_o     (bpending),
     .alloc_o       (balloc),
+    .lost_o        (blost),
+    .lost_port_o   (blost_port),
     .port_ready_i  (port_ready),
     .port_trk_free_i (port_trk_free),
     .port_arq_free_i (port_arq_free),
@@ -390,6 +398,15 @@ module vz_load
           trk_dec[c] = trk_dec[c] + 1'b1;
         end
       end
+    end
+  end
+
+  // key bursts leaving each port: tracker freed, or never placed
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      key_free[p] = 2'(skip_free[p] && (skip_stream[p] == StreamW'(KeyStream))) +
+                    2'(last_free[p] && (last_stream[p] == StreamW'(KeyStream))) +
+                    2'(blost[KeyStream] && (blost_port == $clog2(AxiPorts)'(p)));
     end
   end
 
@@ -758,6 +775,7 @@ module vz_load
     .bsel_port_i     (bsel_port),
     .trk_inc_i       (balloc[KeyStream]),
     .trk_dec_i       (trk_dec[KeyStream]),
+    .port_free_i     (key_free),
     .side_i          (side),
     .wr_valid_i      (wr_valid),
     .wr_tag_i        (wr_tag),

@@ -18,6 +18,8 @@ module vz_load_burst
   input  logic       [NumStreams-1:0]       drop_i,
   output logic       [NumStreams-1:0]       pending_o,
   output logic       [NumStreams-1:0]       alloc_o,
+  output logic       [NumStreams-1:0]       lost_o,
+  output logic       [$clog2(AxiPorts)-1:0] lost_port_o,
 
   // ports
   input  logic       [AxiPorts-1:0]         port_ready_i,
@@ -304,6 +306,16 @@ module vz_load_burst
     end
   end
 
+  // a selected burst that takes no tracker gives its port back here
+  always_comb begin
+    lost_o = '0;
+    if (s3_q.valid && !placed) begin
+      lost_o[s3_q.stream] = 1'b1;
+    end
+  end
+
+  assign lost_port_o = s3_q.port;
+
   // the extent is checked first, the detail holds the failing address
   always_comb begin
     err_o         = '0;
@@ -368,6 +380,9 @@ module vz_load_burst
   a_reserve_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
     placed && (s3_q.stream != StreamW'(DescStream)) && (s3_q.stream != StreamW'(ConstStream)) |->
       port_trk_free_i[s3_q.port] > TrkFreeW'(TrkReserve));
+
+  a_lost_or_placed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(lost_o | alloc_o) && ((lost_o & alloc_o) == '0));
 
   a_placed_region: assert property (@(posedge clk_i) disable iff (!rst_ni)
     placed && (s3_q.kind == KindData) |-> s3_q.reg_addr < RegAguW'(1 << RelAddrW));

@@ -46,6 +46,7 @@ module vz_load_key
   // trackers
   input  logic                                  trk_inc_i,
   input  logic [3:0]                            trk_dec_i,
+  input  logic [AxiPorts-1:0][1:0]              port_free_i,
 
   // beats from the ports and scratchpad writes
   // response errors are reported by the ports themselves
@@ -224,12 +225,15 @@ module vz_load_key
   logic                 land;
   logic                 ring_wrap;
 
-  // A data burst goes only to a port that holds fewer than its share of
-  // key bursts past the landed count. Memory returns due bursts in any
-  // order, so a deeper window would only queue other streams' bursts behind
-  // key bursts and lengthen the drain after an abort.
+  // A key burst goes only to a port that holds fewer than its share of key
+  // bursts between selection and last beat. The landed count bounds the
+  // stream only through the landing slots, because memory returns due bursts
+  // in any order and a port must not wait for another port's late burst.
+  logic slot_free;
+
   assign at_trailer = (cur_burst_q == limb_bursts_q);
-  assign data_ok    = (issued_q < limit_q) && (port_ok != '0);
+  assign slot_free  = ((issued_q - landed_q) < KeyPtrW'(KeySlots));
+  assign data_ok    = (issued_q < limit_q) && slot_free;
   assign ring_wrap  = (ring_pos_q == ring_q - 1'b1);
   assign issue_data = bsel_i && !at_trailer;
 
@@ -238,8 +242,8 @@ module vz_load_key
   end
 
   assign breq_valid_o = active && (cur_limb_q < req_q.limbs) && (cur_limb_q < open_ptr_q) &&
-                        (at_trailer || data_ok);
-  assign breq_ports_o = at_trailer ? '1 : port_ok;
+                        (port_ok != '0) && (at_trailer || data_ok);
+  assign breq_ports_o = port_ok;
 
   always_comb begin
     breq_o               = '0;
@@ -306,26 +310,22 @@ module vz_load_key
   // Beats of one burst may be written in any order. A burst has landed when
   // its sixteen beats are in, and the landed count only passes whole bursts.
   logic [KeyBurstW-1:0]                        bl_q [KeySlots];
-  logic [PortW-1:0]                            bp_q [KeySlots];
   logic [NumGroups-1:0]                        wr_hit_q;
   logic [NumGroups-1:0][KeySlotW-1:0]          wr_slot_q;
   logic [KeySlots-1:0][LandCntW-1:0]           land_cnt_q;
   logic [KeySlots-1:0][GroupCntW-1:0]          land_inc;
   logic [KeySlotW-1:0]                         land_slot;
-  logic [PortW-1:0]                            land_port;
 
   assign land_slot = landed_q[KeySlotW-1:0];
   assign land      = (land_cnt_q[land_slot] == LandCntW'(BurstBeats));
-  assign land_port = bp_q[land_slot];
 
   always_ff @(posedge clk_i) begin
     if (issue_data) begin
       bl_q[issued_q[KeySlotW-1:0]] <= cur_burst_q;
-      bp_q[issued_q[KeySlotW-1:0]] <= bsel_port_i;
     end
   end
 
-  // key bursts per port, from the choice of the port to the landed count
+  // key bursts per port, from the choice of the port to the last beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_cnt_q <= '0;
@@ -333,9 +333,8 @@ module vz_load_key
       port_cnt_q <= '0;
     end else begin
       for (int unsigned p = 0; p < AxiPorts; p++) begin
-        port_cnt_q[p] <= port_cnt_q[p] +
-                         KeyPortCntW'(issue_data && (bsel_port_i == PortW'(p))) -
-                         KeyPortCntW'(land && (land_port == PortW'(p)));
+        port_cnt_q[p] <= port_cnt_q[p] + KeyPortCntW'(bsel_i && (bsel_port_i == PortW'(p))) -
+                         KeyPortCntW'(port_free_i[p]);
       end
     end
   end
@@ -750,19 +749,22 @@ module vz_load_key
   a_landed_issued: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q == KeyRun) |-> landed_q <= issued_q);
 
-  // the landing slots outnumber the bursts past the landed count
-  a_window_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == KeyRun) |-> (issued_q - landed_q) <= KeyPtrW'(KeyWin));
+  a_slot_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == KeyRun) |-> (issued_q - landed_q) <= KeyPtrW'(KeySlots));
 
-  a_data_port_ok: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    issue_data |-> port_ok[bsel_port_i]);
+  a_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_data |-> (issued_q - landed_q) < KeyPtrW'(KeySlots));
+
+  a_port_ok: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bsel_i |-> port_ok[bsel_port_i]);
 
   for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_cnt_asserts
     a_port_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_cnt_q[p] <= KeyPortCntW'(KeyPortWin));
 
     a_port_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land && (land_port == PortW'(p)) |-> (port_cnt_q[p] != '0));
+      {1'b0, port_cnt_q[p]} + (KeyPortCntW + 1)'(bsel_i && (bsel_port_i == PortW'(p))) >=
+        (KeyPortCntW + 1)'(port_free_i[p]));
   end
 
   for (genvar s = 0; s < KeySlots; s++) begin : gen_land_asserts

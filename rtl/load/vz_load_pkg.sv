@@ -69,12 +69,11 @@ package vz_load_pkg;
   localparam int unsigned ArqDepth    = 4;
   localparam int unsigned ArqCntW     = $clog2(ArqDepth + 1);
 
-  // key stream: landing slots, bursts per port past the landed count, key
-  // limbs open at once
+  // key stream: landing slots, bursts per port from selection to last beat,
+  // key limbs open at once
   localparam int unsigned KeySlots    = 128;
   localparam int unsigned KeySlotW    = 7;
   localparam int unsigned KeyPortWin  = 24;
-  localparam int unsigned KeyWin      = AxiPorts * KeyPortWin;
   localparam int unsigned KeyPortCntW = 5;
   localparam int unsigned KeyLimbWin  = 4;
   localparam int unsigned KeyLimbW    = 2;
