@@ -1199,15 +1199,17 @@ every key limb has passed its checks, or once the job is aborted and the
 stream's reads have completed, so a key stream never holds a context that a
 LOAD needs.
 
-The key stream keeps at most 24 data bursts per read port beyond the landed
-count, 96 in all. A data burst is placed only on a port that holds fewer
-than 24 of the stream's bursts not yet passed by the landed count, so a port
-whose bursts return late stops taking new ones while the other ports run on.
-At a fixed read latency of 200 cycles a round trip needs about 58 bursts
-across the ports, and the margin covers the due bursts that memory returns
-out of order. A larger window would only queue other streams' bursts behind
-key bursts in memory and lengthen the drain of an abort. Key trailers are
-single beats and are not counted.
+Every read port holds at most 24 bursts of the key stream, counted from the
+choice of the port in the address pipeline to the last beat of the burst, so
+a port whose bursts return late stops taking new ones while the other ports
+run on. Past the landed count the stream is bounded only by the ring
+(``b < released + R``) and by the 128 landing slots in which the load engine
+counts the beats of each burst, so a burst that memory returns late holds
+back the other ports only once every landing slot is taken. At a fixed read latency of 200 cycles a round trip
+needs about 58 bursts across the ports. A larger window would only queue
+other streams' bursts behind key bursts in memory and lengthen the drain of
+an abort, which is therefore at most 96 bursts. Key trailers count towards
+the window of their port.
 
 Key switch of 24 limbs at 2^16
 ------------------------------

@@ -14,7 +14,8 @@ FORMAL_PROOFS := fifo:depth1 fifo:depth2 fifo:depth3 fifo:cover \
                  agu:index8 agu:index32 agu:cover \
                  store_limbs:busy store_limbs:cover \
                  store_port:fence store_port:track store_port:cover \
-                 integrity:outcome integrity:strict integrity:cover
+                 integrity:outcome integrity:strict integrity:cover \
+                 key_window:prove key_window:cover
 
 # simulation runs of the same harnesses with their concurrent SVA, as
 # run:harness:parameters (commas stand for spaces)

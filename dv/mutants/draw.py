@@ -62,6 +62,17 @@ def candidates(path):
     return found
 
 
+def changed_lines(path, base):
+    """Line numbers of a file added or changed since a git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def shuffled(items, seed):
     """Order items with shuf driven by a fixed byte stream."""
     source = ROOT / "build" / "mutants" / f"random-{seed}"
@@ -92,6 +103,8 @@ def main():
     parser.add_argument("--glob", default="*.sv", help="files of the unit")
     parser.add_argument("--seed", default="vierzon")
     parser.add_argument("--add", action="store_true", help="add rows to a drawn unit")
+    parser.add_argument("--changed", metavar="REV",
+                        help="draw only from lines added or changed since a git revision")
     args = parser.parse_args()
 
     rows = []
@@ -102,7 +115,10 @@ def main():
 
     pool = {"control": [], "data": []}
     for path in sorted((ROOT / args.dir).glob(args.glob)):
+        keep = changed_lines(path, args.changed) if args.changed else None
         for number, code in candidates(path):
+            if keep is not None and number not in keep:
+                continue
             kind = "control" if CONTROL.search(code) else "data"
             pool[kind].append((path.relative_to(ROOT).as_posix(), number, code))
 
