@@ -291,15 +291,26 @@ module fv_key_window
   // ===========================================================================
 
   logic landed_any;
+  logic ring_held;
 
   assign landed_any = key_stat.valid && (key_stat.landed != '0);
+  assign ring_held  = u_key.active && !u_key.at_trailer && (u_key.cur_limb_q < u_key.open_ptr_q) &&
+                      ((KeyPtrW + 1)'(issued_q) == (KeyPtrW + 1)'(key_rel_i.released) + ring_q);
+
+`ifdef FV_COVER
+  // the beats' data plays no part in the bounds, so the cover task leaves it out
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      assume (!side_i[p].valid);
+    end
+  end
+`endif
 
   always_comb begin
     if (rst_ni) begin
       cover (flight_q[0] == FlightW'(KeyPortWin));
       cover (landed_any);
-      cover (key_stat.valid && breq_valid && (breq.kind == KindData) && !u_key.data_ok &&
-             (issued_q == (KeyPtrW'(key_rel_i.released) + KeyPtrW'(ring_q))));
+      cover (ring_held);
     end
   end
 

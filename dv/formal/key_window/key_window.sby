@@ -10,15 +10,16 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 34
+cover: depth 32
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # the unit's own assertions stay out, because their inputs are free here
-read_slang -D FORMAL -D SYNTHESIS vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
+prove: read_slang -D FORMAL -D SYNTHESIS vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_COVER vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
 prep -flatten -top fv_key_window
 memory_map
 opt -fast

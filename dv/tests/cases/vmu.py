@@ -14,7 +14,7 @@ from vzmodel.engine import Abort
 LARGEST_Q_2_17 = 0xFFF00001
 TWO_OPERAND = {"add": vmu.add, "sub": vmu.sub, "mul": vmu.mul}
 BUSY_TARGET = 85
-# bursts per port that the key stream keeps past its landed count
+# bursts per port that the key stream keeps in flight
 KEY_PORT_WINDOW = 24
 # a read latency that the window of every port cannot cover
 SLOW_LATENCY = 2 * KEY_PORT_WINDOW * 16
