@@ -21,9 +21,8 @@ test-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
 	$(call run_key_list,$(KEY_LIST),,keyswitch)
 
 # one, two and three digits at a fixed read latency, and at latencies drawn
-# up to the same bound (the _rand cases set their own latency); no case of
-# the list needs the full scratchpad
-perf-keyswitch: $(TB_BIN)
+# up to the same bound (the _rand cases set their own latency)
+perf-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
 	$(call run_key_list,$(KEY_PERF_LIST),,keyswitch_perf); \
 	status=$$?; \
 	for log in $(TB_BUILD)/vmu_perf_d*/sim.log; do \

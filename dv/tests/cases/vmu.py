@@ -229,14 +229,18 @@ def busy_program(keys):
     return program
 
 
-def key_abort_program(script, case, out):
-    """Every job runs as usual; the key stream must have been aborted once
-    with every port at its window."""
-    emit.setup(script, case)
-    emit.doorbells(script, case)
-    script.add("cpl")
-    script.add("key_full_check")
-    emit.finish(script, case, out)
+def checked_program(check):
+    """Every queue is rung at once and every job runs as usual, then the
+    testbench's own count named by check must have been seen."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        emit.doorbells(script, case)
+        script.add("cpl")
+        script.add(check)
+        emit.finish(script, case, out)
+
+    return program
 
 
 def beside_key_program(keys, other, src):
@@ -256,16 +260,6 @@ def beside_key_program(keys, other, src):
         emit.finish(script, case, out)
 
     return program
-
-
-def const_full_program(script, case, out):
-    """Both queues at once; a constant burst must have been out while port 3
-    had only its reserved trackers free."""
-    emit.setup(script, case)
-    emit.doorbells(script, case)
-    script.add("cpl")
-    script.add("const_full_check")
-    emit.finish(script, case, out)
 
 
 def key_reset_program(keys):
@@ -507,7 +501,8 @@ def build(variant, seed):
         case.backpressure = (0, 0, 0, 0, 0)
         _, keys = mac_key_job(case, queue, 13, moduli(case, 13, 3), 2, 4)
         case.read_error(keys.burst_addr(1, 20, 1) + 5 * spec.BEAT_BYTES, spec.RESP_SLVERR, 1)
-        case.program = key_abort_program
+        # the key stream must be aborted once with every port at its window
+        case.program = checked_program("key_full_check")
         case.timeout = 400_000
 
     elif variant == "key_beside_latency":
@@ -531,7 +526,8 @@ def build(variant, seed):
         transfer_job(case, queue, 16, moduli(case, 16, 3), 0)
         other = case.queue(1, dr_size_log=2, cr_size_log=2)
         mulc_job(case, other, 12, moduli(case, 12, 3, first=10))
-        case.program = const_full_program
+        # a constant burst must be out while port 3 has only its reserved trackers
+        case.program = checked_program("const_full_check")
         case.timeout = 400_000
 
     elif variant.startswith("rule_"):
