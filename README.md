@@ -92,7 +92,7 @@ measured-results table below, each with the target that produced it.
 | `make mutants-eqy` | equivalence proofs of the mutant rows listed in `dv/mutants/equivalent.tsv` | proof time |
 | `make coverage` | unit suites and `test-top` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
 | `make perf-ntt24` | 24 resident limbs at 2^16 on the full scratchpad | run time |
-| `make perf-keyswitch` | read-port use of the key inner product at a 200-cycle read latency | run time |
+| `make perf-keyswitch` | read-port use of the key inner product at a fixed 200-cycle read latency and at latencies drawn up to 200 cycles, with a per-port table of how the cycles were spent | run time |
 | `make test-keyswitch` | a key switch at 2^16 | run time |
 | `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
 | `make synth`, `make synth-lane`, `make pnr-lane` | synthesis and timing of every unit, layout of the multiplier lane (`doc/physical.rst`) | hours, and memory |
@@ -110,7 +110,9 @@ measured-results table below, each with the target that produced it.
   the PRECISION coprocessor, limb trailers with a position-weighted checksum,
   extent, window and region checks on every burst, write fence on abort.
   The load engine has contexts reserved for key streams into a key ring and
-  for constant blocks, each started by its consuming step.
+  for constant blocks, each started by its consuming step. A key stream
+  keeps at most 24 bursts in flight on each read port, and constant bursts
+  take any port.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
   take the bank groups left free, chosen from every buffered beat, and a
@@ -147,7 +149,7 @@ Each figure below names the make target that measured it.
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
-| Read ports busy during the key inner product, fixed 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 87.4%, 100.0% and 99.5% | `make perf-keyswitch` |
+| Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port | at least 85% at a fixed 200-cycle read latency | 76.4%, 80.0% and 80.9% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, known failures); 85.3%, 95.8% and 95.1% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
@@ -160,6 +162,7 @@ Each figure below names the make target that measured it.
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
+| Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction (key_window:prove, 235 s); the three cover points reached within 28 cycles (key_window:cover) | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
 vector, automorphism and basis conversion units connected as compute clients,
@@ -181,24 +184,24 @@ with its reason.
   inlines the mutated module into code that changes with it. Moving the
   slowest top-level cases out of CI would save a few minutes only, so none
   were moved.
-* The key stream may issue 128 bursts beyond its in-order landed count, 64
-  at most on one port. The design review's fix for the latency that other
-  jobs then see (DR-19 in doc/design_review.rst) is a window of 24 bursts
-  per port with trackers reserved per port for descriptor and constant
-  bursts. A trial build with that window kept the read ports busy only
-  67.9%, 73.5% and 73.4% of the cycles for 1, 2 and 3 digits (`make
-  perf-keyswitch`), because memory returns bursts out of order and the
-  window counts to the in-order landed pointer, so it was not taken in.
-* With one digit the key inner product keeps the read ports busy 87.4% of
-  the cycles, close to its 85% target. The vector unit's result rows and the
-  load beats then fill the write side, and every port holds back R beats in
-  about 11% of the cycles while its skid buffer is full. The three
-  `make perf-keyswitch` figures were measured before the store engine took
-  several STORE steps and have not been measured again.
-* Every burst of a constant block is read through port 3, so its beats need
-  no buffer. While port 3 has no free tracker the constant burst waits at the
-  end of the shared burst pipeline and the other streams issue nothing until
-  it is placed.
+* The key inner product misses its read-port target at a fixed 200-cycle
+  read latency: 76.4%, 80.0% and 80.9% of the cycles for 1, 2 and 3 digits
+  against 85% (`make perf-keyswitch`, known failures vmu:perf_d1 to
+  vmu:perf_d3). At latencies drawn up to 200 cycles the same cases reach
+  85.3%, 95.8% and 95.1%. Each port keeps 24 key bursts in flight from the
+  choice of its port to its last beat, and the breakdown puts 7.8%, 10.9% and
+  10.4% of the port cycles in the window class and about 8% in bursts still
+  in flight. Memory returns the due bursts of a port in random order, so the
+  in-order landed count lags by up to about 11 bursts per port, and with 96
+  bursts in flight the 128 landing slots then run out. The stream stops on
+  every port at once, and at a fixed latency the ports refill and drain
+  together. More landing slots (256 fit the tracker's burst field) or a
+  window counted in beats are the likely fixes; neither has been built. With
+  one digit 6.4% of the port cycles are also lost to a full skid buffer.
+* A constant block has at most four bursts in flight, one per port, because
+  each port keeps room for one burst of constant beats. At a 200-cycle read
+  latency a block of 16 bursts therefore takes about four round trips
+  instead of one.
 * Compute requests yield a group to a transfer beat that has lost seven
   cycles in a row, whichever request holds the group, for one cycle. The
   share that the design review asks for (DR-18), counted in beats and taken
@@ -246,9 +249,10 @@ with its reason.
   lanes and trackers are also in flip-flops; `doc/physical.rst` gives the
   reasons.
 * The key switch at 2^16 (`make test-keyswitch`) runs two extension digits
-  of 12 limbs each, not a 24-limb ciphertext with its digits: a 2^16 region
-  holds at most 64 slots, and a key inner product over L limbs with D digits
-  needs D*L operand slots, 2L result slots and the key ring. It takes about
+  of 12 limbs each, not a 24-limb ciphertext with its digits. The Interface
+  Datasheet gives the slot plan by which software tiles the 24-limb key
+  switch into six jobs of one 64-slot region each (section Key switch of 24
+  limbs at 2^16), but no case runs that plan yet. The 2^16 case takes about
   five minutes, so `make test-top` runs the 2^12 key switches instead.
 * The automorphism unit's checks miss a misrouted word whose residue equals
   that of the correct word (about 1 in 127 per word), and neither check sees
