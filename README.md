@@ -150,6 +150,7 @@ Each figure below names the make target that measured it.
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
 | Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port | at least 85% at a fixed 200-cycle read latency | 76.4%, 80.0% and 80.9% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, known failures); 85.3%, 95.8% and 95.1% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
+| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 230 cycles; LOAD bursts mean 345 to 512, worst 904 cycles | vmu:key_beside_latency (`make test-top`) |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
@@ -191,13 +192,21 @@ with its reason.
   85.3%, 95.8% and 95.1%. Each port keeps 24 key bursts in flight from the
   choice of its port to its last beat, and the breakdown puts 7.8%, 10.9% and
   10.4% of the port cycles in the window class and about 8% in bursts still
-  in flight. Memory returns the due bursts of a port in random order, so the
-  in-order landed count lags by up to about 11 bursts per port, and with 96
-  bursts in flight the 128 landing slots then run out. The stream stops on
-  every port at once, and at a fixed latency the ports refill and drain
-  together. More landing slots (256 fit the tracker's burst field) or a
-  window counted in beats are the likely fixes; neither has been built. With
-  one digit 6.4% of the port cycles are also lost to a full skid buffer.
+  in flight, while the random-latency cases hardly see the window. The
+  likely cause, not yet confirmed by a count of its own, is that memory
+  returns the due bursts of a port in random order, so the in-order landed
+  count lags by up to about 11 bursts per port, and with 96 bursts in flight
+  the 128 landing slots run out (0.3% to 0.8% of the port cycles are classed
+  as slots, because a full window is classed first). The stream then stops
+  on every port at once, and at a fixed latency the ports refill and drain
+  together. More landing slots (256 fit the tracker's burst field) are the
+  first thing to try. With one digit 6.4% of the port cycles are also lost
+  to a full skid buffer.
+* The key abort case (vmu:key_abort_full, a known failure) retries its job
+  correctly, but its check that every port held exactly 24 key bursts when
+  the abort came no longer holds. The window is now released at each last
+  beat, and the ports stood at 23, 24, 24 and 23. The check has not been
+  restated.
 * A constant block has at most four bursts in flight, one per port, because
   each port keeps room for one burst of constant beats. At a 200-cycle read
   latency a block of 16 bursts therefore takes about four round trips
