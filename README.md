@@ -161,7 +161,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | Top-level cases against the reference model | | 213 cases: 213 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived; `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 82 rows: 71 killed, 9 that survive their test and are proved equivalent by eqy, 2 listed survivors (M79, M81), none waived, in the last full run; rows M85 to M96 of the load engine's key, constant and burst logic were added since (see known issues); `make mutants-eqy` last passed before the store engine took several STORE steps and was not run since | `make mutants`, `make mutants-eqy` |
 | Proofs of FIFO, arbiter, address quad, store fence and tracking, and integrity outcome properties | | 29 proof and simulation checks: 29 passed in the last full run, before the store engine took several STORE steps; not run since | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction (key_window:prove, 235 s); the three cover points reached within 28 cycles (key_window:cover) | `make formal` |
 
@@ -207,6 +207,12 @@ with its reason.
   the abort came no longer holds. The window is now released at each last
   beat, and the ports stood at 23, 24, 24 and 23. The check has not been
   restated.
+* Of the mutant rows added for the load engine's key, constant and burst
+  logic, M93 to M96 were run against `test-load` on this design and are all
+  killed. M85 to M92 have not been run since the window moved to per-port
+  counting, and `make test-top` and `make elab` have not been run on
+  it either. The vector unit cases of `make test-top` and `make test-vmu`
+  pass apart from the known failures.
 * A constant block has at most four bursts in flight, one per port, because
   each port keeps room for one burst of constant beats. At a 200-cycle read
   latency a block of 16 bursts therefore takes about four round trips
