@@ -208,11 +208,13 @@ with its reason.
   beat, and the ports stood at 23, 24, 24 and 23. The check has not been
   restated.
 * Of the mutant rows added for the load engine's key, constant and burst
-  logic, M93 to M96 were run against `test-load` on this design and are all
-  killed. M85 to M92 have not been run since the window moved to per-port
-  counting, and `make test-top` and `make elab` have not been run on
-  it either. The vector unit cases of `make test-top` and `make test-vmu`
-  pass apart from the known failures.
+  logic, M85 to M96 were run against `test-load` on this design. All are
+  killed except M87 (reset value of the constant context's output valid) and
+  M92 (an extra pass over the skid buffer count), which are listed in
+  `dv/mutants/known_survivors.tsv` without an eqy proof.
+* `make test-top` and `make elab` have not been run on the per-port key
+  window. Its vector unit cases and `make test-vmu` pass apart from the
+  known failures.
 * A constant block has at most four bursts in flight, one per port, because
   each port keeps room for one burst of constant beats. At a 200-cycle read
   latency a block of 16 bursts therefore takes about four round trips
