@@ -123,6 +123,15 @@ module tb_vz_top;
         end
         perf_cnt[p][cls]++;
       end
+      if (dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.active) begin
+        automatic longint unsigned lag = longint'(dut.u_load.u_key.issued_q - dut.u_load.u_key.landed_q);
+        key_stop_cnt[KeyStreamCycles]++;
+        if (dut.u_load.u_key.issued_q >= dut.u_load.u_key.limit_q) key_stop_cnt[KeyStopRing]++;
+        if (!dut.u_load.u_key.slot_free) key_stop_cnt[KeyStopSlots]++;
+        if (dut.u_load.u_key.port_ok == '0) key_stop_cnt[KeyStopWindows]++;
+        if (lag >= KeyLagMark) key_stop_cnt[KeyLagPastMark]++;
+        if (lag > key_lag_peak) key_lag_peak = lag;
+      end
       if (dut.u_vmu.u_issue.req_valid_q && !dut.u_vmu.u_issue.spad_rd_gnt_i) begin
         vmu_cnt[VmuGrantRefused]++;
       end else if (dut.u_vmu.u_issue.load) begin
@@ -136,16 +145,31 @@ module tb_vz_top;
   end
 
   // key stream aborts, and constant bursts out while port 3 has only its
-  // reserved trackers
+  // reserved trackers. A stream is held by its window when a data burst could
+  // otherwise go out and every port holds its share. An abort counts as one
+  // with the window full when that hold was at most one burst's beats
+  // earlier, because each port can finish at most one burst in that time.
+  logic key_abort_prev = 1'b0;
+
   always @(negedge clk) begin
-    if (powered && rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted) begin
+    if (powered && rst_n && dut.u_load.u_key.active && !dut.u_load.u_key.at_trailer &&
+        dut.u_load.u_key.cur_limb_q < dut.u_load.u_key.req_q.limbs &&
+        dut.u_load.u_key.cur_limb_q < dut.u_load.u_key.open_ptr_q &&
+        dut.u_load.u_key.data_ok && dut.u_load.u_key.port_ok == '0) begin
+      key_window_held = cycle;
+    end
+    if (powered && rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted &&
+        !key_abort_prev) begin
       key_aborts++;
-      if (dut.u_load.u_key.port_ok == '0) key_full_aborts++;
-      $display("[%0d] KEY stream of job %0d aborted with %0d %0d %0d %0d bursts in flight per port",
+      if (key_window_held != 0 && cycle - key_window_held <= longint'(vz_pkg::BurstBeats)) begin
+        key_full_aborts++;
+      end
+      $display("[%0d] KEY stream of job %0d aborted with %0d %0d %0d %0d bursts in flight per port, last held by its window at cycle %0d",
                cycle, dut.u_load.u_key.req_q.job, dut.u_load.u_key.port_cnt_q[0],
                dut.u_load.u_key.port_cnt_q[1], dut.u_load.u_key.port_cnt_q[2],
-               dut.u_load.u_key.port_cnt_q[3]);
+               dut.u_load.u_key.port_cnt_q[3], key_window_held);
     end
+    key_abort_prev = powered && rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted;
     if (powered && rst_n && dut.u_load.u_const.trk_cnt_q != '0 &&
         dut.u_load.gen_port[AxiPorts-1].u_port.trk_free_q <= vz_load_pkg::TrkReserve) begin
       const_beside_full++;

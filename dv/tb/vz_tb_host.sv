@@ -466,6 +466,13 @@ module vz_tb_host
       line = {line, $sformatf(" %s %0.1f%%", vnames[v], 100.0 * real'(vmu_snap[v]) / real'(cycles))};
     end
     $display("[%0d] PERF vector unit key inner product:%s", cycle, line);
+    cycles = key_stop_snap[KeyStreamCycles] == 0 ? 1 : key_stop_snap[KeyStreamCycles];
+    $display("[%0d] PERF key stream over %0d cycles: ring full %0.1f%%, landing slots full %0.1f%%, every port window full %0.1f%%, %0d or more bursts past the landed count %0.1f%% (peak %0d)",
+             cycle, key_stop_snap[KeyStreamCycles],
+             100.0 * real'(key_stop_snap[KeyStopRing]) / real'(cycles),
+             100.0 * real'(key_stop_snap[KeyStopSlots]) / real'(cycles),
+             100.0 * real'(key_stop_snap[KeyStopWindows]) / real'(cycles), KeyLagMark,
+             100.0 * real'(key_stop_snap[KeyLagPastMark]) / real'(cycles), key_lag_snap);
   endfunction
 
   // every burst in [low, high) taken exactly once, count bursts in all

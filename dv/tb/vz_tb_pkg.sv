@@ -239,7 +239,26 @@ package vz_tb_pkg;
   longint unsigned vmu_cnt[NumVmuPerf] = '{default: 0};
   longint unsigned vmu_snap[NumVmuPerf] = '{default: 0};
 
+  // key stream issue state over the busy range, not exclusive, and how far
+  // the issued count ran ahead of the landed count
+  typedef enum int unsigned {
+    KeyStreamCycles,
+    KeyStopRing,
+    KeyStopSlots,
+    KeyStopWindows,
+    KeyLagPastMark,
+    NumKeyStop
+  } key_stop_e;
+
+  localparam longint unsigned KeyLagMark = 128;
+
+  longint unsigned key_stop_cnt[NumKeyStop] = '{default: 0};
+  longint unsigned key_stop_snap[NumKeyStop] = '{default: 0};
+  longint unsigned key_lag_peak = 0;
+  longint unsigned key_lag_snap = 0;
+
   // key stream aborts and constant bursts beside a full port
+  longint unsigned key_window_held = 0;
   int unsigned     key_aborts = 0;
   int unsigned     key_full_aborts = 0;
   longint unsigned const_beside_full = 0;
@@ -564,6 +583,8 @@ package vz_tb_pkg;
     busy_beats[port]++;
     perf_snap = perf_cnt;
     vmu_snap  = vmu_cnt;
+    key_stop_snap = key_stop_cnt;
+    key_lag_snap  = key_lag_peak;
   endfunction
 
   // ===========================================================================
