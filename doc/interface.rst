@@ -1203,13 +1203,19 @@ Every read port holds at most 24 bursts of the key stream, counted from the
 choice of the port in the address pipeline to the last beat of the burst, so
 a port whose bursts return late stops taking new ones while the other ports
 run on. Past the landed count the stream is bounded only by the ring
-(``b < released + R``) and by the 128 landing slots in which the load engine
-counts the beats of each burst, so a burst that memory returns late holds
-back the other ports only once every landing slot is taken. At a fixed read latency of 200 cycles a round trip
-needs about 58 bursts across the ports. A larger window would only queue
-other streams' bursts behind key bursts in memory and lengthen the drain of
-an abort, which is therefore at most 96 bursts. Key trailers count towards
-the window of their port.
+(``b < released + R``) and by the 256 landing slots in which the load engine
+counts the beats of each burst. A burst that memory returns late therefore
+holds back the other ports only once every landing slot is taken. At a fixed
+read latency of 200 cycles a round trip needs about 58 bursts across the
+ports. A larger window would only queue other streams' bursts behind key
+bursts in memory and lengthen the drain of an abort, which is therefore at
+most 96 bursts. Key trailers count towards the window of their port.
+
+The landing slots are sized for memory that returns the due bursts of a port
+in any order. With the window full on every port, such memory lets the
+issued count run 128 or more bursts ahead of the landed count in more than
+90% of the cycles of the key inner product at a fixed 200-cycle latency, and
+the 256 slots are all taken in 16% to 34% of them.
 
 Key switch of 24 limbs at 2^16
 ------------------------------

@@ -71,8 +71,8 @@ package vz_load_pkg;
 
   // key stream: landing slots, bursts per port from selection to last beat,
   // key limbs open at once
-  localparam int unsigned KeySlots    = 128;
-  localparam int unsigned KeySlotW    = 7;
+  localparam int unsigned KeySlots    = 256;
+  localparam int unsigned KeySlotW    = 8;
   localparam int unsigned KeyPortWin  = 24;
   localparam int unsigned KeyPortCntW = 5;
   localparam int unsigned KeyLimbWin  = 4;

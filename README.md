@@ -149,8 +149,8 @@ Each figure below names the make target that measured it.
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
-| Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port | at least 85% at a fixed 200-cycle read latency | 76.4%, 80.0% and 80.9% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, known failures); 85.3%, 95.8% and 95.1% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
-| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 230 cycles; LOAD bursts mean 345 to 512, worst 904 cycles | vmu:key_beside_latency (`make test-top`) |
+| Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 84.8%, 94.0% and 96.7% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, vmu:perf_d1 a known failure); 86.9%, 98.8% and 98.4% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
+| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 246 cycles; LOAD bursts mean 499 to 545, worst 1,079 cycles (vmu:key_beside_latency, a known failure) | vmu:key_beside_latency (`make test-top`) |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
@@ -185,33 +185,38 @@ with its reason.
   inlines the mutated module into code that changes with it. Moving the
   slowest top-level cases out of CI would save a few minutes only, so none
   were moved.
-* The key inner product misses its read-port target at a fixed 200-cycle
-  read latency: 76.4%, 80.0% and 80.9% of the cycles for 1, 2 and 3 digits
-  against 85% (`make perf-keyswitch`, known failures vmu:perf_d1 to
-  vmu:perf_d3). At latencies drawn up to 200 cycles the same cases reach
-  85.3%, 95.8% and 95.1%. Each port keeps 24 key bursts in flight from the
-  choice of its port to its last beat, and the breakdown puts 7.8%, 10.9% and
-  10.4% of the port cycles in the window class and about 8% in bursts still
-  in flight, while the random-latency cases hardly see the window. The
-  likely cause, not yet confirmed by a count of its own, is that memory
-  returns the due bursts of a port in random order, so the in-order landed
-  count lags by up to about 11 bursts per port, and with 96 bursts in flight
-  the 128 landing slots run out (0.3% to 0.8% of the port cycles are classed
-  as slots, because a full window is classed first). The stream then stops
-  on every port at once, and at a fixed latency the ports refill and drain
-  together. More landing slots (256 fit the tracker's burst field) are the
-  first thing to try. With one digit 6.4% of the port cycles are also lost
-  to a full skid buffer.
-* The key abort case (vmu:key_abort_full, a known failure) retries its job
-  correctly, but its check that every port held exactly 24 key bursts when
-  the abort came no longer holds. The window is now released at each last
-  beat, and the ports stood at 23, 24, 24 and 23. The check has not been
-  restated.
+* The key inner product with one digit misses its read-port target at a
+  fixed 200-cycle read latency by a little: 84.8% of the cycles against 85%
+  (`make perf-keyswitch`, known failure vmu:perf_d1), while two and three
+  digits reach 94.0% and 96.7%. With one digit the vector unit's two result
+  rows and sixteen landing beats per four cycles fill the scratchpad write
+  side, and R waits on a full skid buffer in 11.3% of the port cycles.
+  Writing result rows in halves into banks that the load leaves free is not
+  built.
+* The landing slots were the limit of the key inner product. The stream
+  counters of `make perf-keyswitch` show that memory, which returns the due
+  bursts of a port in random order, lets the issued count run 128 or more
+  bursts ahead of the in-order landed count in 92% to 99% of the stream's
+  cycles, so 128 slots stopped the whole stream and every port then refilled
+  together. With 256 slots (the width of the tracker's burst field) they are
+  still all taken in 16% to 34% of the cycles, but a port then rarely runs
+  dry.
+* Because the key stream now keeps its window of 24 bursts per port in
+  memory for most of the key inner product, another job's LOAD bursts wait
+  longer behind key bursts that the memory model picks at random. At a
+  fixed 200-cycle latency their mean from AR to last beat is 499 to 545
+  cycles, but two bursts take 1,058 and 1,079 cycles against the bound of
+  1,024 (known failure vmu:key_beside_latency). With 128 slots the worst was
+  904 cycles.
 * Of the mutant rows added for the load engine's key, constant and burst
-  logic, M85 to M96 were run against `test-load` on this design. All are
-  killed except M87 (reset value of the constant context's output valid) and
-  M92 (an extra pass over the skid buffer count), which are listed in
-  `dv/mutants/known_survivors.tsv` without an eqy proof.
+  logic, M85 to M96 were run against `test-load` on the design with 128
+  landing slots. All are killed except M87 (reset value of the constant
+  context's output valid) and M92 (an extra pass over the skid buffer
+  count), which are listed in `dv/mutants/known_survivors.tsv` without an
+  eqy proof. M87 changes only the first cycle after reset, in which the
+  context is idle and its flush masks the beat, and M92 reads an index past
+  the buffer that the design never forms, so no test or index assertion can
+  see either.
 * `make test-top` and `make elab` have not been run on the per-port key
   window. Its vector unit cases and `make test-vmu` pass apart from the
   known failures.
