@@ -65,6 +65,9 @@ The units proved and the sizes used are listed below.
      - Full size (64 trackers, 16-beat bursts), one tracked job.
    * - ``vz_integrity``
      - Full size (32 entries, 8 error sources), one tracked entry.
+   * - ``vz_load_key``
+     - Full size (4 ports, window of 24 bursts per port, 256 landing slots),
+       the ring and the releases free.
 
 Properties and results
 ======================
@@ -201,6 +204,34 @@ together.
      - 20 cycles
      - pass
      - 89 s
+   * - K1
+     - Key stream: no data burst is issued at or past the releases plus the
+       ring.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - 212 s
+   * - K2
+     - Key stream: every read port holds at most 24 key bursts from the
+       choice of its port to its last beat.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (K1)
+   * - K3
+     - Key stream: the landed count never passes the issued count, and the
+       issued count never runs more than the landing slots past it.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (K1)
+   * - K4
+     - Key stream: no landing slot counts more than the 16 beats of its
+       burst, and a slot with no burst in flight counts none.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (K1)
    * - I1
      - Integrity: an attempt gets at most one outcome (close OK, retry or
        FAULT).
@@ -348,6 +379,17 @@ Both are listed below as stimulus, expected and seen behaviour.
        engine's register. From cycle m+2 on every new beat of J has WSTRB
        zero, well inside the 64-cycle abort bound, so P2 is proved in that
        form (cover ``c_late_beat`` reaches the case).
+
+Negative control
+================
+
+The key stream proof was run once against a copy of ``vz_load_key`` in which
+the window check compares the port count with 25 instead of 24, a change of
+one bit of the constant. The harness and all other sources were unchanged.
+The base case passed to its depth of 3 cycles, which is too short to issue
+25 bursts to one port, and the induction step failed on K2 at the window
+assertion, so the task ended UNKNOWN. ``make formal`` counts that as a
+failure, so the proof does not pass with the weakened check.
 
 Limits
 ======
