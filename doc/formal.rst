@@ -84,6 +84,9 @@ The units proved and the sizes used are listed below.
        words, because only the free step fields read them.
    * - ``vz_integrity``
      - Full size (32 entries, 8 error sources), one tracked entry.
+   * - ``vz_load_key``
+     - Full size (4 ports, window of 24 bursts per port, 256 landing slots),
+       the ring and the releases free.
 
 Properties and results
 ======================
@@ -271,6 +274,34 @@ in the last run of ``make formal`` and the task that checks it. Section
      - unbounded
      - pass
      - (T1)
+   * - K1
+     - Key stream: no data burst is issued at or past the releases plus the
+       ring.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - key_window:prove
+   * - K2
+     - Key stream: every read port holds at most 24 key bursts from the
+       choice of its port to its last beat.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (K1)
+   * - K3
+     - Key stream: the landed count never passes the issued count, and the
+       issued count never runs more than the landing slots past it.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (K1)
+   * - K4
+     - Key stream: no landing slot counts more than the 16 beats of its
+       burst, and a slot with no burst in flight counts none.
+     - smtbmc bitwuzla, k-induction
+     - unbounded
+     - pass
+     - (K1)
    * - I1
      - Integrity: an attempt gets at most one outcome (close OK, retry or
        FAULT).
@@ -430,9 +461,9 @@ passes. The case that failed before (a unit raising busy in the first cycle
 of the mask for a command accepted one cycle earlier, with RETRY_LIMIT 0) is
 inside that depth.
 
-The store fence and step proofs were each run once against a copy of the
-design with a real change, to show that they can fail. Both runs are
-bounded (``smtbmc bitwuzla``, 16 cycles) and are not part of ``make
+The store fence, step and key stream proofs were each run once against a
+copy of the design with a real change, to show that they can fail. The
+store runs are bounded (``smtbmc bitwuzla``, 16 cycles) and are not part of ``make
 formal``.
 
 .. list-table:: Negative checks
@@ -450,6 +481,11 @@ formal``.
      - ``vz_store_steps`` drops a record of an aborted job while it is in
        service
      - T2 fails at step 6
+   * - K1 to K4
+     - ``vz_load_key`` compares a port's window count with 25 instead of 24
+     - the base case passes to its depth of 3 cycles, too short to issue 25
+       bursts to one port, and the induction step fails on K2, so the task
+       ends UNKNOWN, which ``make formal`` counts as a failure
 
 Limits
 ======

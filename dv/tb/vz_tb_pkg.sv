@@ -216,6 +216,59 @@ package vz_tb_pkg;
   longint unsigned busy_last = 0;
   longint unsigned busy_beats[AxiPorts] = '{default: 0};
 
+  // how each read-port cycle of the busy range was spent, and the vector
+  // unit's key-ring reads; counted from the first beat, kept at the last
+  typedef enum int unsigned {
+    PerfBeat,
+    PerfSkidFull,
+    PerfIssuing,
+    PerfArWait,
+    PerfWindow,
+    PerfRing,
+    PerfSlots,
+    PerfTracker,
+    PerfPipeline,
+    PerfStreamIdle,
+    NumPerf
+  } perf_e;
+
+  typedef enum int unsigned {
+    VmuRead,
+    VmuKeyWait,
+    VmuGrantRefused,
+    VmuCredit,
+    NumVmuPerf
+  } vmu_perf_e;
+
+  longint unsigned perf_cnt[AxiPorts][NumPerf] = '{default: '{default: 0}};
+  longint unsigned perf_snap[AxiPorts][NumPerf] = '{default: '{default: 0}};
+  longint unsigned vmu_cnt[NumVmuPerf] = '{default: 0};
+  longint unsigned vmu_snap[NumVmuPerf] = '{default: 0};
+
+  // key stream issue state over the busy range, not exclusive, and how far
+  // the issued count ran ahead of the landed count
+  typedef enum int unsigned {
+    KeyStreamCycles,
+    KeyStopRing,
+    KeyStopSlots,
+    KeyStopWindows,
+    KeyLagPastMark,
+    NumKeyStop
+  } key_stop_e;
+
+  localparam longint unsigned KeyLagMark = 128;
+
+  longint unsigned key_stop_cnt[NumKeyStop] = '{default: 0};
+  longint unsigned key_stop_snap[NumKeyStop] = '{default: 0};
+  longint unsigned key_lag_peak = 0;
+  longint unsigned key_lag_snap = 0;
+
+  // key stream aborts and constant bursts beside a full port
+  longint unsigned key_window_held = 0;
+  int unsigned     key_aborts = 0;
+  int unsigned     key_full_aborts = 0;
+  longint unsigned const_beside_full = 0;
+
   // fault injection into the design's RAMs and butterflies
   poke_t           spad_poke = '{default: '0};
   poke_t           seed_poke = '{default: '0};
@@ -539,6 +592,10 @@ package vz_tb_pkg;
     if (total == 0) busy_first = cycle;
     busy_last = cycle;
     busy_beats[port]++;
+    perf_snap = perf_cnt;
+    vmu_snap  = vmu_cnt;
+    key_stop_snap = key_stop_cnt;
+    key_lag_snap  = key_lag_peak;
   endfunction
 
   // ===========================================================================

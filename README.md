@@ -93,7 +93,7 @@ measured-results table below, each with the target that produced it.
 | `make mutants-eqy-controls` | the same proofs on a control copy with a real change per row, each of which must fail (`dv/mutants/eqy/controls.tsv`) | proof time |
 | `make coverage` | unit suites and `test-top` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
 | `make perf-ntt24` | 24 resident limbs at 2^16 on the full scratchpad | run time |
-| `make perf-keyswitch` | read-port use of the key inner product at a 200-cycle read latency | run time |
+| `make perf-keyswitch` | read-port use of the key inner product at a fixed 200-cycle read latency and at latencies drawn up to 200 cycles, with a per-port table of how the cycles were spent | run time |
 | `make test-keyswitch` | a key switch at 2^16 | run time |
 | `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
 | `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
@@ -113,7 +113,9 @@ measured-results table below, each with the target that produced it.
   the PRECISION coprocessor, limb trailers with a position-weighted checksum,
   extent, window and region checks on every burst, write fence on abort.
   The load engine has contexts reserved for key streams into a key ring and
-  for constant blocks, each started by its consuming step.
+  for constant blocks, each started by its consuming step. A key stream
+  keeps at most 24 bursts in flight on each read port, and constant bursts
+  take any port.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
   take the bank groups left free, chosen from every buffered beat, and a
@@ -154,7 +156,8 @@ Each figure below names the make target that measured it.
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.82 per yielded cycle; 8.00 and 8.02 beats per yield, fewest 8 and 4; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
-| Read ports busy during the key inner product, fixed 200-cycle read latency, 1, 2 and 3 digits | at least 85% | 87.4%, 100.0% and 99.5% | `make perf-keyswitch` |
+| Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 84.8%, 94.0% and 96.7% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, vmu:perf_d1 a known failure); 86.9%, 98.8% and 98.4% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
+| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 246 cycles; LOAD bursts mean 499 to 545, worst 1,079 cycles (vmu:key_beside_latency, a known failure) | vmu:key_beside_latency (`make test-top`) |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
@@ -169,6 +172,7 @@ Each figure below names the make target that measured it.
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 86 rows: 74 killed, 9 that survive their test and are proved equivalent by eqy, 3 listed survivors (M79, M81, M88), none waived (M85 to M88 were run on their own with `dv/mutants/run.sh`); the equivalence proofs run PDR on every partition and were rerun on the present design: `mutants-eqy: 9 passed, 0 failed`, and every row's control gate was found different (`mutants-eqy-controls: 9 failed as they should, 0 did not`); `make mutants` was not rerun | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence) | `make formal` |
+| Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
 The `make perf-ntt24` figures were measured before the yield was counted in
 beats, with the
@@ -191,24 +195,44 @@ with its reason.
   inlines the mutated module into code that changes with it. Moving the
   slowest top-level cases out of CI would save a few minutes only, so none
   were moved.
-* The key stream may issue 128 bursts beyond its in-order landed count, 64
-  at most on one port. The design review's fix for the latency that other
-  jobs then see (DR-19 in doc/design_review.rst) is a window of 24 bursts
-  per port with trackers reserved per port for descriptor and constant
-  bursts. A trial build with that window kept the read ports busy only
-  67.9%, 73.5% and 73.4% of the cycles for 1, 2 and 3 digits (`make
-  perf-keyswitch`), because memory returns bursts out of order and the
-  window counts to the in-order landed pointer, so it was not taken in.
-* With one digit the key inner product keeps the read ports busy 87.4% of
-  the cycles, close to its 85% target. The vector unit's result rows and the
-  load beats then fill the write side, and every port holds back R beats in
-  about 11% of the cycles while its skid buffer is full. The three
-  `make perf-keyswitch` figures were measured before the store engine took
-  several STORE steps and have not been measured again.
-* Every burst of a constant block is read through port 3, so its beats need
-  no buffer. While port 3 has no free tracker the constant burst waits at the
-  end of the shared burst pipeline and the other streams issue nothing until
-  it is placed.
+* The key inner product with one digit misses its read-port target at a
+  fixed 200-cycle read latency by a little: 84.8% of the cycles against 85%
+  (`make perf-keyswitch`, known failure vmu:perf_d1), while two and three
+  digits reach 94.0% and 96.7%. With one digit the vector unit's two result
+  rows and sixteen landing beats per four cycles fill the scratchpad write
+  side, and R waits on a full skid buffer in 11.3% of the port cycles.
+  Writing result rows in halves into banks that the load leaves free is not
+  built. The case passed (87.4%) with the earlier key window of 128 bursts,
+  64 on one port, which did not follow the architecture's 24 bursts per
+  port and let other jobs' reads wait behind up to 64 key bursts.
+* The landing slots were the limit of the key inner product. The stream
+  counters of `make perf-keyswitch` show that memory, which returns the due
+  bursts of a port in random order, lets the issued count run 128 or more
+  bursts ahead of the in-order landed count in 92% to 99% of the stream's
+  cycles, so 128 slots stopped the whole stream and every port then refilled
+  together. With 256 slots (the width of the tracker's burst field) they are
+  still all taken in 16% to 34% of the cycles, but a port then rarely runs
+  dry.
+* Because the key stream now keeps its window of 24 bursts per port in
+  memory for most of the key inner product, another job's LOAD bursts wait
+  longer behind key bursts that the memory model picks at random. At a
+  fixed 200-cycle latency their mean from AR to last beat is 499 to 545
+  cycles, but two bursts take 1,058 and 1,079 cycles against the bound of
+  1,024 (known failure vmu:key_beside_latency). With 128 slots the worst was
+  904 cycles.
+* Of the mutant rows added for the load engine's key, constant and burst
+  logic, M105 to M116 were run against `test-load` on the design with 128
+  landing slots. All are killed except M107 (reset value of the constant
+  context's output valid) and M112 (an extra pass over the skid buffer
+  count), which are listed in `dv/mutants/known_survivors.tsv` without an
+  eqy proof. M107 changes only the first cycle after reset, in which the
+  context is idle and its flush masks the beat, and M112 reads an index past
+  the buffer that the design never forms, so no test or index assertion can
+  see either.
+* A constant block has at most four bursts in flight, one per port, because
+  each port keeps room for one burst of constant beats. At a 200-cycle read
+  latency a block of 16 bursts therefore takes about four round trips
+  instead of one.
 * `make perf-ntt24` was not run again after the yield was counted in beats
   and limited to four cycles. The NTT never yields, so its figures should not
   move, but that is not measured.
@@ -275,9 +299,10 @@ with its reason.
   lanes and trackers are also in flip-flops; `doc/physical.rst` gives the
   reasons.
 * The key switch at 2^16 (`make test-keyswitch`) runs two extension digits
-  of 12 limbs each, not a 24-limb ciphertext with its digits: a 2^16 region
-  holds at most 64 slots, and a key inner product over L limbs with D digits
-  needs D*L operand slots, 2L result slots and the key ring. It takes about
+  of 12 limbs each, not a 24-limb ciphertext with its digits. The Interface
+  Datasheet gives the slot plan by which software tiles the 24-limb key
+  switch into six jobs of one 64-slot region each (section Key switch of 24
+  limbs at 2^16), but no case runs that plan yet. The 2^16 case takes about
   five minutes, so `make test-top` runs the 2^12 key switches instead.
 * The automorphism unit's checks miss a misrouted word whose residue equals
   that of the correct word (about 1 in 127 per word), and neither check sees
