@@ -11,16 +11,18 @@
 # controls.tsv fails the same proof. The gold flops start
 # unknown, and an unknown gold value constrains nothing, so the proof covers
 # every trace from the first reset on, and the reset input stays free after
-# it. The gate is build/eqy/M40/gate.sv, made by eqy.mk from the table row.
+# it. The constant beat buffer's RAM is a black box in both designs, so its
+# outputs are the same free inputs on both sides. The gate is
+# build/eqy/M40/gate.sv, made by eqy.mk from the table row.
 
 [gold]
-read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/load/vz_load_pkg.sv rtl/common/vz_csum_reduce.sv rtl/load/vz_load_sum.sv rtl/load/vz_load_const.sv --top vz_load_const
+read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/load/vz_load_pkg.sv rtl/common/vz_csum_reduce.sv rtl/load/vz_load_sum.sv dv/macros/fakeram7_128x64.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_256x32.sv dv/macros/fakeram7_256x34.sv dv/macros/fakeram7_64x21.sv dv/macros/fakeram7_64x25.sv dv/macros/fakeram7_64x256.sv dv/macros/fakeram7_64x28.sv dv/macros/fakeregfile_128x64.sv dv/macros/fakeregfile_32x46.sv dv/macros/fakeregfile_64x64.sv rtl/common/vz_ram_1r1w_tiles.sv rtl/common/vz_ram_1r1w.sv rtl/load/vz_load_const.sv --blackboxed-module vz_ram_1r1w --top vz_load_const
 setundef -anyseq
 prep -flatten -top vz_load_const
 opt_clean -purge
 
 [gate]
-read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/load/vz_load_pkg.sv rtl/common/vz_csum_reduce.sv rtl/load/vz_load_sum.sv build/eqy/M40/gate.sv --top vz_load_const
+read_slang --ignore-assertions rtl/pkg/vz_pkg.sv rtl/load/vz_load_pkg.sv rtl/common/vz_csum_reduce.sv rtl/load/vz_load_sum.sv dv/macros/fakeram7_128x64.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_256x32.sv dv/macros/fakeram7_256x34.sv dv/macros/fakeram7_64x21.sv dv/macros/fakeram7_64x25.sv dv/macros/fakeram7_64x256.sv dv/macros/fakeram7_64x28.sv dv/macros/fakeregfile_128x64.sv dv/macros/fakeregfile_32x46.sv dv/macros/fakeregfile_64x64.sv rtl/common/vz_ram_1r1w_tiles.sv rtl/common/vz_ram_1r1w.sv build/eqy/M40/gate.sv --blackboxed-module vz_ram_1r1w --top vz_load_const
 setundef -anyseq
 prep -flatten -top vz_load_const
 opt_clean -purge
