@@ -832,16 +832,16 @@ a load average of about 24.
      - not recorded
    * - bfly (``make pnr BLOCK=bfly``)
      - 64
-     - not finished
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - 32,225
+     - 1,519
+     - 3,944
+     - +54
+     - +43
+     - +1,222
+     - +10
+     - 0
+     - 84 min in the flow's logs, on two and three threads
+     - 7.9 GiB
    * - autnet (``make pnr BLOCK=autnet``)
      - 39
      - not finished
@@ -903,16 +903,15 @@ a load average of about 24.
      - 
      - 
 
-The butterfly's routing run had not finished when this table was written.
-Its detailed routing had reached 6.9 GiB, above the 5 GiB planned for one
-layout, after 70 minutes of flow.
-It met setup and hold at both corners after clock tree synthesis, where the
-flow estimates wire parasitics from placement and the clocks are propagated,
-as listed below with the other unfinished run. Hold repair at clock tree
-synthesis inserted 1,381 buffers in the butterfly, which left no setup
-violation.
+The butterfly was routed in two runs. The first was stopped in detailed
+routing, and the second resumed from its global routing and finished with
+no violation. Detailed routing reached 7.9 GiB, above the 5 GiB planned for
+one layout. Hold repair at clock tree synthesis inserted 1,381 buffers in
+the butterfly, which left no setup violation. The figures after clock tree
+synthesis, where the flow estimates wire parasitics from placement, are
+listed below with those of the unfinished run.
 
-.. list-table:: Unfinished layouts after clock tree synthesis (``syn/report.tcl`` at stage 4_cts)
+.. list-table:: Layouts after clock tree synthesis (``syn/report.tcl`` at stage 4_cts)
    :header-rows: 1
 
    * - Block (make target)
@@ -1100,7 +1099,7 @@ The following were not run, and no figure above depends on them.
   memory.
 * Layout of the vector lane, the conversion lane, the integrity unit and
   the command processor (``make pnr BLOCK=vlane``, ``blane``,
-  ``integrity`` and ``cmd``), the end of the butterfly's routing run, and a
+  ``integrity`` and ``cmd``), and a
   second attempt at the automorphism slice.
 * Timing with wire parasitics or propagated clocks for any unit, and hold
   timing of the units.

@@ -166,7 +166,7 @@ Each figure below names the make target that measured it.
 | Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, before its result buffer change, not measured since); every other unit and block +296 ps or more; BC +764 ps; store engine measured before it took several STORE steps | `make synth` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly routing not finished (after clock tree synthesis WC setup +117 ps, hold +38 ps; BC setup +1,244 ps, hold +0.1 ps); automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
+| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | netlist after global routing: 34 of 34 checks passed, the fault case (a force on an internal net) left out; not run on the netlist after detailed routing | `make gls-bfly` |
 | Top-level cases against the reference model | | 254 cases: 254 passed, no known failures; the full-scratchpad case bcu:ext_24_36 (`make test-top-full`) was not run on the present design | `make test-top` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run, 8 points added since not yet measured (see known issues) | `make coverage` |
@@ -286,12 +286,10 @@ with its reason.
   banks are black boxes timed as one register-file macro. The seed table's
   read address and write data each reach 120 macros and need buffer trees
   in layout. The whole of `vz_top` does not route on the 24 GiB build
-  machine, so layout is run per block and unit (`make pnr BLOCK=b`). Only
-  the multiplier lane has finished routing. The butterfly's run had not
-  finished, the automorphism slice was stopped in detailed routing, and the
-  vector lane, conversion lane, integrity unit and command processor have
-  not been laid out. The butterfly netlist was simulated after global
-  routing, not after detailed routing.
+  machine, so layout is run per block and unit (`make pnr BLOCK=b`). The
+  multiplier lane and the NTT butterfly are routed. The automorphism slice
+  was stopped in detailed routing, and the vector lane, conversion lane,
+  integrity unit and command processor have not been laid out.
 * The modulus table (60 entries of 97 bits, one-cycle lookups for every
   unit) is held in flip-flops and costs about 80,000 Yosys generic gates,
   more area than a build from register-file macros, which would change the
