@@ -965,13 +965,11 @@ of the testbench forces a net inside one butterfly that the netlist does
 not have, so it is left out, and the final count of injected faults is
 lowered from five to four.
 
-The runs are listed below. The routed netlist ``5_route.v`` did not exist
-yet, so the netlist after global routing was written from
-``5_1_grt.odb`` with OpenROAD's ``write_verilog`` and simulated
-(``make gls-bfly GLS_NET=.../5_1_grt.v``). It holds every cell of the routed design,
-including the clock tree and the hold buffers, because detailed routing
-adds only wires and, where the antenna rules need them, diodes without
-logic.
+The runs are listed below. Before detailed routing had finished, the
+netlist after global routing was written from ``5_1_grt.odb`` with
+OpenROAD's ``write_verilog`` and simulated (``make gls-bfly
+GLS_NET=.../5_1_grt.v``). The routed netlist ``5_route.v`` was simulated
+once it existed, with ``make gls-bfly`` and its default netlist.
 
 .. list-table:: NTT unit testbench on butterfly netlists (``make gls-bfly``)
    :header-rows: 1
@@ -993,6 +991,11 @@ logic.
        at 62.43 butterflies per cycle as in RTL, and the four injected
        faults raised exactly four error events; 20 minutes in all, 7 of
        them simulating
+   * - After detailed routing (``5_route.v``)
+     - 34 of 34 passed
+     - every case result matched its reference vectors, the 2^16 case ran
+       at 62.43 butterflies per cycle, and the four injected faults raised
+       exactly four error events; 121 s of simulation
 
 Multiplier Lane
 ---------------
