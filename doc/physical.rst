@@ -1106,9 +1106,8 @@ The following were not run, and no figure above depends on them.
   second attempt at the automorphism slice.
 * Timing with wire parasitics or propagated clocks for any unit, and hold
   timing of the units.
-* Simulation of a netlist after detailed routing, simulation with delays,
-  the fault case of the NTT unit testbench on a netlist, and equivalence
-  checking of a netlist against the RTL.
+* Simulation with delays, the fault case of the NTT unit testbench on a
+  netlist, and equivalence checking of a netlist against the RTL.
 * A completed equivalence proof of the load write client's beat choice
   against the serial one. With the age matrix built from free ranks, a
   counterexample to a one-bit change was found at once, but the proof of
