@@ -202,7 +202,11 @@ with its reason.
   rows and sixteen landing beats per four cycles fill the scratchpad write
   side, and R waits on a full skid buffer in 11.3% of the port cycles.
   Writing result rows in halves into banks that the load leaves free is not
-  built. The case passed (87.4%) with the earlier key window of 128 bursts,
+  built. A trial in which the vector unit wrote result rows group by group
+  into the groups holding no load beat reached 84.99%, raised the skid-full
+  share to 13.8% and lengthened another job's worst LOAD burst beside the
+  key stream to 1,787 cycles, so it was not taken in. The case passed
+  (87.4%) with the earlier key window of 128 bursts,
   64 on one port, which did not follow the architecture's 24 bursts per
   port and let other jobs' reads wait behind up to 64 key bursts.
 * The landing slots were the limit of the key inner product. The stream
