@@ -153,7 +153,7 @@ Each figure below names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
-| The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 203.5 and store 203.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
+| The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 185.9 and store 185.1 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.82 per yielded cycle; 8.00 and 8.02 beats per yield, fewest 8 and 4; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
 | Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 84.8%, 94.0% and 96.7% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, vmu:perf_d1 a known failure); 86.9%, 98.8% and 98.4% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
@@ -174,8 +174,7 @@ Each figure below names the make target that measured it.
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict) | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
-The `make perf-ntt24` figures were measured before the yield was counted in
-beats, with the
+The `make perf-ntt24` figures were measured on the present design, with the
 vector, automorphism and basis conversion units connected as compute clients,
 by running both cases of the target (perf:ntt24 and perf:ntt24_load_store on
 the full 16 MiB scratchpad). The 2^13 ratios come from perf:ntt_load_store
@@ -237,9 +236,6 @@ with its reason.
   each port keeps room for one burst of constant beats. At a 200-cycle read
   latency a block of 16 bursts therefore takes about four round trips
   instead of one.
-* `make perf-ntt24` was not run again after the yield was counted in beats
-  and limited to four cycles. The NTT never yields, so its figures should not
-  move, but that is not measured.
 * A job's watchdog no longer counts cycles in which a beat of it waits in
   the load engine's skid buffers or is offered by a store port and not taken.
   A beat that stays stuck in those buffers therefore never fires the
