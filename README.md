@@ -190,10 +190,15 @@ with its reason.
 * `.ci/run` takes about 110 minutes on two cores, against a target of 50.
   The unit suites and `test-top` alone take 53 minutes there, and each of
   the mutant rows rebuilds its unit testbench on one core. The shared
-  compiler cache serves only about 57% of the compiles, because Verilator
-  inlines the mutated module into code that changes with it. Moving the
-  slowest top-level cases out of CI would save a few minutes only, so none
-  were moved.
+  compiler cache serves about 83% of the mutant rows' compiles, but a row
+  whose change moves code between Verilator's output groups recompiles
+  nearly all of them (a command-processor row, 18 of 21 files, with or
+  without module inlining). Building at -O0 halves the compile time of a
+  unit testbench but runs the longest suites (test-spad, test-bcu) four to
+  five times slower. Moving the slowest top-level cases out of CI would save
+  a few minutes only, so none were moved. The table now has 113 rows, so
+  the two-core figure is larger; a run on six cores of a loaded machine
+  took 55 minutes.
 * The key inner product with one digit misses its read-port target at a
   fixed 200-cycle read latency by a little: 84.8% of the cycles against 85%
   (`make perf-keyswitch`, known failure vmu:perf_d1), while two and three
