@@ -198,7 +198,7 @@ with its reason.
   five times slower. Moving the slowest top-level cases out of CI would save
   a few minutes only, so none were moved. The table now has 113 rows, so
   the two-core figure is larger; a run on six cores of a loaded machine
-  took 55 minutes.
+  took 49 minutes.
 * The key inner product with one digit misses its read-port target at a
   fixed 200-cycle read latency by a little: 84.8% of the cycles against 85%
   (`make perf-keyswitch`, known failure vmu:perf_d1), while two and three
