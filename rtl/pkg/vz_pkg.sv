@@ -82,6 +82,7 @@ package vz_pkg;
   localparam int unsigned SpadYieldAfter = 7;
   localparam int unsigned SpadYieldBeats = 8;
   localparam int unsigned SpadYieldTurns = 4;
+  localparam int unsigned SpadShareW     = $clog2(SpadYieldBeats + SpadGroups + 1);
 
   // APB4 subordinate
   localparam int unsigned ApbAddrW     = 16;

@@ -9,7 +9,7 @@ module vz_spad
   parameter int unsigned NumRdCompute  = 1,
   parameter int unsigned NumWrCompute  = 1,
   // longest wait of a transfer beat beside full-side forms and the NTT
-  parameter int unsigned XferWaitBound = SpadYieldAfter + 4
+  parameter int unsigned XferWaitBound = SpadYieldAfter + SpadYieldTurns
 ) (
   input logic     clk_i,
   input logic     rst_ni,
@@ -47,7 +47,7 @@ module vz_spad
   localparam int unsigned ScrubWr = NumWrCompute;
   localparam int unsigned CountW = 8;
   localparam int unsigned TreeNodes = 2 * NumBanks - 1;
-  localparam int unsigned ShareW = $clog2(SpadYieldBeats + SpadGroups + 1);
+  localparam int unsigned ShareW = SpadShareW;
 
   // The bank slice registers the grant, reads the RAM and registers the
   // decoded word, which fixes the read latency at three cycles.

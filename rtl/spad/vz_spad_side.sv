@@ -9,7 +9,7 @@ module vz_spad_side
 
   localparam int unsigned LostW  = $clog2(SpadYieldAfter + 1),
   localparam int unsigned TurnW  = $clog2(SpadYieldTurns + 1),
-  localparam int unsigned ShareW = $clog2(SpadYieldBeats + SpadGroups + 1)
+  localparam int unsigned ShareW = SpadShareW
 ) (
   input logic clk_i,
   input logic rst_ni,

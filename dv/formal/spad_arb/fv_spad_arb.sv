@@ -26,7 +26,7 @@ module fv_spad_arb
   localparam int unsigned LostW = $clog2(SpadYieldAfter + 2);
   localparam int unsigned RunW  = $clog2(SpadYieldTurns + 2);
   localparam int unsigned LongW = 5;
-  localparam int unsigned ShareW = $clog2(SpadYieldBeats + SpadGroups + 1);
+  localparam int unsigned ShareW = SpadShareW;
 
   // ===========================================================================
   // Simulation inputs
