@@ -5,7 +5,8 @@
 """Draws RTL lines with shuf and appends one mutant per line to mutants.tsv.
 
 The table holds deliberate test bugs. Rows already in the table are kept;
-a later draw only adds rows for units named on the command line.
+a later draw only adds rows for units named on the command line. With
+--ci-set the script instead marks the rows that CI runs, drawn once.
 """
 
 import argparse
@@ -15,7 +16,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test"]
+COLUMNS = ["id", "unit", "class", "file", "line", "old", "new", "test", "ci"]
 
 # fixed operator list, tried in a rotating order per mutant
 OPERATORS = [
@@ -94,22 +95,83 @@ def mutate(code, rotation):
     return None
 
 
+def unit_lines(unit):
+    """RTL lines of a unit; the multiplier counts apart from the common library."""
+    if unit == "modmul":
+        files = [ROOT / "rtl" / "common" / "vz_modmul.sv"]
+    elif unit == "common":
+        files = [f for f in (ROOT / "rtl" / "common").glob("*.sv") if f.name != "vz_modmul.sv"]
+    else:
+        files = list((ROOT / "rtl" / unit).glob("*.sv"))
+    return sum(len(f.read_text().splitlines()) for f in files)
+
+
+def draw_ci_set(rows, count, seed):
+    """Mark count rows for CI: units in proportion to their RTL lines, half control."""
+    units = sorted({row[1] for row in rows})
+    lines = {unit: unit_lines(unit) for unit in units}
+    total = sum(lines.values())
+    exact = {unit: count * lines[unit] / total for unit in units}
+    quota = {unit: int(exact[unit]) for unit in units}
+    for unit in sorted(units, key=lambda u: exact[u] - quota[u], reverse=True):
+        if sum(quota.values()) == count:
+            break
+        quota[unit] += 1
+
+    # half control: the odd quotas of the largest units give the extra row
+    control = {unit: quota[unit] // 2 for unit in units}
+    odd = [unit for unit in sorted(units, key=lambda u: -quota[u]) if quota[unit] % 2]
+    for unit in odd[:(count + 1) // 2 - sum(control.values())]:
+        control[unit] += 1
+
+    picks = []
+    for unit in units:
+        pool = {kind: shuffled([row for row in rows if row[1] == unit and row[2] == kind],
+                               f"{seed}-ci-{unit}-{kind}")
+                for kind in ("control", "data")}
+        take = {"control": control[unit], "data": quota[unit] - control[unit]}
+        for kind, other in (("control", "data"), ("data", "control")):
+            short = take[kind] - len(pool[kind])
+            if short > 0:
+                take[kind] -= short
+                take[other] += short
+        picks += pool["control"][:take["control"]] + pool["data"][:take["data"]]
+    marked = {row[0] for row in picks}
+    for row in rows:
+        row[8] = "yes" if row[0] in marked else "-"
+    return quota
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--unit", required=True)
-    parser.add_argument("--dir", required=True, help="RTL folder of the unit")
-    parser.add_argument("--count", type=int, required=True)
-    parser.add_argument("--test", required=True)
+    parser.add_argument("--unit")
+    parser.add_argument("--dir", help="RTL folder of the unit")
+    parser.add_argument("--count", type=int)
+    parser.add_argument("--test")
     parser.add_argument("--glob", default="*.sv", help="files of the unit")
     parser.add_argument("--seed", default="vierzon")
     parser.add_argument("--add", action="store_true", help="add rows to a drawn unit")
     parser.add_argument("--changed", metavar="REV",
                         help="draw only from lines added or changed since a git revision")
+    parser.add_argument("--ci-set", type=int, metavar="N",
+                        help="mark N rows of the table for CI instead of drawing lines")
     args = parser.parse_args()
 
     rows = []
     if TABLE.exists():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line]
+    for row in rows:
+        row.extend(["-"] * (len(COLUMNS) - len(row)))
+
+    if args.ci_set:
+        if any(row[8] == "yes" for row in rows):
+            raise SystemExit("the CI set is already drawn")
+        quota = draw_ci_set(rows, args.ci_set, args.seed)
+        print(" ".join(f"{unit}={n}" for unit, n in sorted(quota.items())))
+        write_table(rows)
+        return
+    if not (args.unit and args.dir and args.count and args.test):
+        parser.error("--unit, --dir, --count and --test are required to draw lines")
     if any(row[1] == args.unit for row in rows) and not args.add:
         raise SystemExit(f"unit {args.unit} already drawn")
 
@@ -140,9 +202,13 @@ def main():
         if new is None:
             continue
         rows.append([f"M{next_id:02d}", args.unit, kind, path, str(number),
-                     code.strip(), new.strip(), args.test])
+                     code.strip(), new.strip(), args.test, "-"])
         next_id += 1
+    write_table(rows)
 
+
+def write_table(rows):
+    """The table with its header line."""
     with TABLE.open("w") as handle:
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
