@@ -38,6 +38,11 @@ endif
 VL_SIM     := --binary --timing --assert -j $(JOBS) --output-groups 8 --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 VL_RUN     := +verilator+rand+reset+2
+# C++ optimization level of a build, the Verilator default when empty
+VL_OPT     ?=
+ifneq ($(VL_OPT),)
+VL_SIM     += -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT)
+endif
 
 # unit and top-level suites run by make test
 UNIT_TESTS := test-common test-modmul test-spad test-ntt test-cmd test-load test-store test-integrity \
@@ -85,7 +90,7 @@ clean:
 # peak memory to that of one build, except lint and elaboration, which use
 # one core each and run side by side. Proofs, equivalence proofs, coverage,
 # performance cases and the physical flow are targets outside CI.
-CI_STAGES  := lint+elab $(UNIT_TESTS) test-top mutants
+CI_STAGES  := lint+elab $(UNIT_TESTS) test-top mutants-ci
 CI_CHECKS   = $(subst +, ,$(CI_STAGES))
 
 ci:

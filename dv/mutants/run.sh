@@ -8,8 +8,12 @@ id="$1"
 table="$root/dv/mutants/mutants.tsv"
 work="$root/build/mutants/$id"
 
-IFS=$'\t' read -r _ unit _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+IFS=$'\t' read -r _ unit _ file line old new test _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "${test:-}" ] || { echo "$id unknown"; exit 2; }
+# a test named as suite:case runs that one case of the unit suite
+target="${test%%:*}"
+case_arg=()
+[ "$target" = "$test" ] || case_arg=("UNIT_TEST=${test#*:}")
 
 # copy of the tracked and untracked source files
 rm -rf "$work" && mkdir -p "$work/src"
@@ -41,8 +45,8 @@ fi
 # one core per row; the rows share the tree's compiler cache, so a row
 # recompiles only what its change touches
 export CCACHE_DIR="${CCACHE_DIR:-$root/build/ccache}"
-timeout 2400 make -C "$work/src" --no-print-directory "$test" BUILD="$work/build" \
-  JOBS="${MUTANT_BUILD_JOBS:-1}" > "$work/log" 2>&1
+timeout 2400 make -C "$work/src" --no-print-directory "$target" "${case_arg[@]}" BUILD="$work/build" \
+  JOBS="${MUTANT_BUILD_JOBS:-1}" VL_OPT="${MUTANT_OPT:-}" > "$work/log" 2>&1
 status=$?
 if [ $status -eq 0 ]; then
   verdict=survived
