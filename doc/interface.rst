@@ -1244,10 +1244,13 @@ of 12 limbs and 12 special moduli, so every digit is extended to 36 limbs
 (the 24 of the ciphertext and the 12 special ones) before the key inner
 product. The 36 extended limbs do not fit one region beside the digits, so
 software tiles them. One tile covers six extended limbs and is one job with a
-64-slot region, which is the whole scratchpad at 2^16. The slots of a tile
+64-slot region, which is the whole scratchpad at 2^16, so the tile jobs run
+one at a time. The 24 ciphertext moduli and the 12 special moduli take 36
+consecutive modulus indices in that order, because every step names its
+moduli by the index of the first (FIRST_MOD, SRC_MOD). The slots of a tile
 job are listed below.
 
-.. list-table::
+.. list-table:: Slots of a tile job
    :header-rows: 1
 
    * - Slots
@@ -1257,7 +1260,8 @@ job are listed below.
    * - 12 to 23
      - digit 1 in coefficient form (ciphertext limbs 12 to 23)
    * - 24 to 35
-     - scaled sources of BCU_EXT, then the temporaries of the forward NTT
+     - scaled sources of BCU_EXT and temporaries of the forward NTTs, used by
+       one step at a time
    * - 36 to 41
      - digit 0 in the tile's six limbs, evaluation form
    * - 42 to 47
@@ -1271,27 +1275,38 @@ job are listed below.
    * - 62 and 63
      - unused
 
-The six tiles cover ciphertext limbs 0 to 5, 6 to 11, 12 to 17 and 18 to
-23, then special limbs 0 to 5 and 6 to 11. A tile job runs these steps:
+Ciphertext limb k is always held in slot k, also when its digit is loaded
+only in part. The six tiles cover ciphertext limbs 0 to 5, 6 to 11, 12 to 17
+and 18 to 23, then special limbs 0 to 5 and 6 to 11. A tile job runs these
+steps in this order:
 
-#. LOAD of the digits that the tile needs. A digit whose own limbs fall in
-   the tile needs only those limbs, and every other digit is loaded whole.
-#. For each digit whose own limbs fall in the tile, a forward NTT of those
-   limbs into its evaluation slots, with temporaries in slots 24 to 35.
-#. For each other digit, BCU_EXT from its 12 limbs into its six evaluation
-   slots, with scaled sources in slots 24 to 35, then a forward NTT of the
-   six slots in place. The conversion of the second digit waits for the NTT
-   of the first, which uses the same temporaries.
-#. VMU_MAC_KEY over the two digits (TERMS 2, A_d in slots 36 + 6d) with the
-   six key limbs of the tile, results in slots 48 and 54, ring in slot 60.
-#. STORE of both results.
+#. LOAD of digit 0, then of digit 1. A digit whose own limbs fall in the tile
+   is loaded for those six limbs only, and every other digit is loaded whole.
+#. For the digit whose own limbs fall in the tile, NTT_FWD of those limbs
+   into its evaluation slots, with temporaries from slot 24, chained limb by
+   limb on the digit's LOAD.
+#. For each other digit, in digit order, BCU_EXT of its 12 limbs into its six
+   evaluation slots (SRC_MOD the digit's first modulus, FIRST_MOD the
+   tile's), with scaled sources in slots 24 to 35, then NTT_FWD of the six
+   slots in place with temporaries from slot 24. A conversion that follows
+   an NTT of the job waits for it with BARRIER, and the first conversion of
+   a special tile waits for its LOAD with SYNC_WHOLE. The NTT waits for the
+   whole conversion (SYNC_WHOLE), because the temporaries of its limb i are
+   scaled source i, which the later result limbs of the conversion still
+   read.
+#. VMU_MAC_KEY over the two digits (TERMS 2, SLOT_A 36, so that A_d is in
+   slots 36 + 6d) with the six key limbs of the tile (key material with
+   D = 2, FIRST_MOD the tile's), results in slots 48 and 54, ring in slot 60.
+   It waits with BARRIER, because it reads the evaluation slots of both
+   digits.
+#. STORE of each result, chained limb by limb on the key inner product.
 
-That is at most nine steps. The results of the special limbs are brought
-back to the 24 ciphertext limbs by a following job (inverse NTT, BCU_EXT of
-the special limbs into the ciphertext limbs, forward NTT, VMU_SUB and
-VMU_MULC by the inverse of the special modulus product). The digits are
-loaded once per tile, which adds 4.5 to 6 MiB of limb reads to the 6 MiB of
-key material that each tile streams.
+A ciphertext tile has eight steps and a special tile nine. The results of
+the special limbs are brought back to the 24 ciphertext limbs by a following
+job (inverse NTT, BCU_EXT of the special limbs into the ciphertext limbs,
+forward NTT, VMU_SUB and VMU_MULC by the inverse of the special modulus
+product). The digits are loaded once per tile, which adds 4.5 to 6 MiB of
+limb reads to the 6 MiB of key material that each tile streams.
 
 Constant blocks
 ---------------
