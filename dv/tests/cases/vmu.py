@@ -5,6 +5,7 @@
 import numpy as np
 
 from vzmodel import Case
+from vzmodel import bcu
 from vzmodel import emit
 from vzmodel import spec
 from vzmodel import vmu
@@ -41,6 +42,18 @@ LOAD_WORDS_IN_FLIGHT = 65536
 COMPUTE_BUDGET = 1 << 20
 # transfer jobs beside one compute job, one queue each
 BESIDE_QUEUES = (1, 2, 3, 4)
+
+# slot plan of the 24-limb key switch at 2^16, one job per tile
+CIPHER_LIMBS  = 24
+DIGIT_LIMBS   = 12
+SPECIAL_LIMBS = 12
+TILE_LIMBS    = 6
+TILE_REGION   = 64
+SCALED_SLOT   = 24
+EVAL_SLOT     = 36
+RESULT_SLOTS  = (48, 54)
+RING_SLOT     = 60
+RING_SLOTS    = 2
 
 
 def stated_budget(log_n, load_limbs):
@@ -178,6 +191,63 @@ def key_switch_job(case, queue, log_n, mods, key_slots):
     for d in range(2):
         job.store(out[d], slot=results[d], producer=inverse[d])
     return job, keys
+
+
+def tile_job(case, queue, cipher, first):
+    """One tile of the 24-limb key switch: extended limbs `first` to
+    first+5, ciphertext limb k in slot k, digit d in the evaluation form in
+    slots 36+6d. A digit that owns the tile's limbs is transformed, every
+    other digit is extended into them and transformed in place."""
+    log_n = cipher.log_n
+    mods = list(range(first, first + TILE_LIMBS))
+    digits = cipher.count // DIGIT_LIMBS
+    own = first // DIGIT_LIMBS if first < cipher.count else None
+    keys = vmu.key_material(case, log_n, mods, digits)
+    out = [case.out_limbs(log_n, mods) for _ in RESULT_SLOTS]
+    job = queue.job(log_n=log_n, region_slots=TILE_REGION, window=Case.window_of(*out))
+
+    # digits
+    loads = []
+    for d in range(digits):
+        low = d * DIGIT_LIMBS
+        if d == own:
+            loads.append(job.load(cipher, slot=first, first=first, count=TILE_LIMBS))
+        else:
+            loads.append(job.load(cipher, slot=low, first=low, count=DIGIT_LIMBS))
+
+    # evaluation form in the tile's limbs
+    transformed = False
+    if own is not None:
+        job.ntt(TILE_LIMBS, first, first, EVAL_SLOT + own * TILE_LIMBS, SCALED_SLOT,
+                producer=loads[own])
+        transformed = True
+    for d in range(digits):
+        if d == own:
+            continue
+        low = d * DIGIT_LIMBS
+        slot = EVAL_SLOT + d * TILE_LIMBS
+        qs = [case.moduli[index].q for index in cipher.mods[low:low + DIGIT_LIMBS]]
+        ps = [case.moduli[index].q for index in mods]
+        block = bcu.place_block(case, bcu.ext_constants(qs, ps), first, log_n)
+        # The scaled sources share slots 24 to 35 with the NTT temporaries, so
+        # a conversion waits for the NTT before it, and an NTT for the whole
+        # conversion before it.
+        if transformed:
+            wait = dict(barrier=True)
+        else:
+            wait = dict(producer=loads[d], sync_whole=True)
+        ext = bcu.add(job, spec.OP_BCU_EXT, TILE_LIMBS, first, low, slot, block,
+                      slot_tmp=SCALED_SLOT, src_count=DIGIT_LIMBS, src_mod=cipher.mods[low],
+                      **wait)
+        job.ntt(TILE_LIMBS, first, slot, slot, SCALED_SLOT, producer=ext, sync_whole=True)
+        transformed = True
+
+    # key inner product and results
+    inner = vmu.mac_key(job, keys, EVAL_SLOT, RESULT_SLOTS[0], RESULT_SLOTS[1], RING_SLOT,
+                        RING_SLOTS, barrier=True)
+    for result, slot in zip(out, RESULT_SLOTS):
+        job.store(result, slot=slot, producer=inner)
+    return job
 
 
 def long_mul_job(case, queue, log_n, mods, repeats, **kwargs):
@@ -411,11 +481,13 @@ def rule_job(case, queue, variant, mods):
 # -----------------------------------------------------------------------------
 
 def build(variant, seed):
-    full = variant.startswith(("keyswitch_64k", "perf_", "key_beside", "key_abort_full",
-                               "const_port3"))
+    full = variant.startswith(("keyswitch_64k", "keyswitch_tiles", "perf_", "key_beside",
+                               "key_abort_full", "const_port3"))
     case = Case("vmu:%s" % variant, seed,
                 spad_rows=spec.FULL_SPAD_ROWS if full else spec.SIM_SPAD_ROWS)
-    queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+    # the six tile jobs of the 24-limb key switch need a ring of eight
+    ring_log = 3 if variant.startswith("keyswitch_tiles") else 2
+    queue = case.queue(0, dr_size_log=ring_log, cr_size_log=ring_log)
     name, _, size = variant.partition("_")
 
     if name in TWO_OPERAND and size in ("4k", "64k"):
@@ -461,6 +533,16 @@ def build(variant, seed):
         # two extension digits of twelve limbs into two results of twelve limbs
         key_switch_job(case, queue, 16, moduli(case, 16, 12), 2)
         case.timeout = 3_000_000
+        case.idle_wait = 40_000
+
+    elif variant == "keyswitch_tiles_64k":
+        # the 24-limb key switch as six tile jobs of one whole-scratchpad
+        # region each, ciphertext moduli 0 to 23 and special moduli 24 to 35
+        mods = moduli(case, 16, CIPHER_LIMBS + SPECIAL_LIMBS)
+        cipher = operand(case, 16, mods[:CIPHER_LIMBS], 0)
+        for first in range(0, CIPHER_LIMBS + SPECIAL_LIMBS, TILE_LIMBS):
+            tile_job(case, queue, cipher, first)
+        case.timeout = 12_000_000
         case.idle_wait = 40_000
 
     elif variant == "keyswitch_four":
