@@ -17,7 +17,9 @@ define run_key_list
 	$(TB_DIR)/report.sh $(TB_BUILD)/$(3).txt $(1) $(TB_BUILD)/$(3)_known.txt
 endef
 
-test-keyswitch: $(TB_BIN) $(TB_BIN_FULL)
+# every case of the list runs on the full scratchpad, so the reduced build is
+# not needed
+test-keyswitch: $(TB_BIN_FULL)
 	$(call run_key_list,$(KEY_LIST),,keyswitch)
 
 # one, two and three digits at a fixed read latency, and at latencies drawn
