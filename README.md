@@ -94,7 +94,7 @@ measured-results table below, each with the target that produced it.
 | `make coverage` | unit suites and `test-top` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
 | `make perf-ntt24` | 24 resident limbs at 2^16 on the full scratchpad | run time |
 | `make perf-keyswitch` | read-port use of the key inner product at a fixed 200-cycle read latency and at latencies drawn up to 200 cycles, with a per-port table of how the cycles were spent | run time |
-| `make test-keyswitch` | a key switch at 2^16 | run time |
+| `make test-keyswitch` | the 24-limb key switch at 2^16 as the six tile jobs of the Interface Datasheet's slot plan, and a key switch of two 12-limb digits in one job | run time |
 | `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
 | `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
 | `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
@@ -168,6 +168,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
+| Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Top-level cases against the reference model | | 254 cases: 254 passed, no known failures (`make test-top`); on the full scratchpad 4 cases: 3 passed, 1 known failure, vmu:key_beside_latency (`make test-top-full`) | `make test-top`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`) | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
@@ -308,12 +309,6 @@ with its reason.
   lookup timing of the load and store engines. The store engine's write
   lanes and trackers are also in flip-flops; `doc/physical.rst` gives the
   reasons.
-* The key switch at 2^16 (`make test-keyswitch`) runs two extension digits
-  of 12 limbs each, not a 24-limb ciphertext with its digits. The Interface
-  Datasheet gives the slot plan by which software tiles the 24-limb key
-  switch into six jobs of one 64-slot region each (section Key switch of 24
-  limbs at 2^16), but no case runs that plan yet. The 2^16 case takes about
-  five minutes, so `make test-top` runs the 2^12 key switches instead.
 * The automorphism unit's checks miss a misrouted word whose residue equals
   that of the correct word (about 1 in 127 per word), and neither check sees
   a wrong row address.
