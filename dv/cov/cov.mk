@@ -5,6 +5,8 @@
 COV_BUILD  := $(BUILD)/cov
 COV_DATA   := $(COV_BUILD)/data
 COV_LOGS   := $(COV_BUILD)/logs
+# the top-level cases of CI and the longer ones
+COV_CASES  := $(COV_BUILD)/cases.list
 COV_UNITS  := common modmul spad ntt cmd load store integrity vmu aut bcu
 COV_PAR    ?= 2
 COV_TB_BIN := $(COV_BUILD)/top/obj/Vtb_vz_top
@@ -26,6 +28,7 @@ coverage:
 	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_BUILD)/annotate $(COV_TB_BIN) $(COV_TB_BIN_FULL) \
 	  $(COV_BUILD)/merged.dat
 	@mkdir -p $(COV_DATA)/failed $(COV_LOGS)
+	@cat $(TB_LIST) $(TB_LONG_LIST) > $(COV_CASES)
 	@date +%s > $(COV_LOGS)/start
 	@$(COV_MAKE) -j $(COV_PAR) cov-runs
 	@shopt -s nullglob; dats=($(COV_DATA)/*.dat); \
@@ -36,7 +39,7 @@ coverage:
 	    > $(COV_LOGS)/annotate.log; \
 	fi; \
 	$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) --units "$(COV_UNITS)" \
-	  --cases $(TB_LIST) --known $(TB_KNOWN) --min $(COV_MIN); rc=$$?; \
+	  --cases $(COV_CASES) --known $(TB_KNOWN) --min $(COV_MIN); rc=$$?; \
 	echo "coverage run time $$(( $$(date +%s) - $$(cat $(COV_LOGS)/start) ))s"; \
 	exit $$rc
 
@@ -74,14 +77,14 @@ cov-top:
 	  > $(COV_LOGS)/top-build.log 2>&1 \
 	  || { echo "FAIL tb-build ($(COV_LOGS)/top-build.log)"; echo "tb-build" >> $(COV_LOGS)/failed.txt; }
 	@test -x $(COV_TB_BIN) && test -x $(COV_TB_BIN_FULL) || exit 0; \
-	grep -v '^\s*\(#\|$$\)' $(TB_LIST) \
+	grep -v '^\s*\(#\|$$\)' $(COV_CASES) \
 	  | xargs -P $(TB_PAR) -L 1 $(SHELL) -c \
 	    'dat=$(COV_DATA)/top-$${1//:/_}.dat; \
 	     PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN) +verilator+coverage+file+$$dat" \
 	       $(TB_DIR)/run_case.sh $(COV_TB_BIN) $(COV_BUILD)/top "$$1" "$$2" \
 	       || { mv -f $$dat $(COV_DATA)/failed/ 2>/dev/null; echo "$$1" >> $(COV_LOGS)/failed.txt; }' _ \
 	  > $(COV_LOGS)/top-results.txt; \
-	if $(TB_DIR)/report.sh $(COV_LOGS)/top-results.txt $(TB_LIST) $(TB_KNOWN) \
+	if $(TB_DIR)/report.sh $(COV_LOGS)/top-results.txt $(COV_CASES) $(TB_KNOWN) \
 	    > $(COV_LOGS)/top-report.txt; then \
 	  echo "test-top $$(tail -n 1 $(COV_LOGS)/top-report.txt)" > $(COV_LOGS)/top-verdict.txt; \
 	else \

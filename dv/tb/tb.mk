@@ -8,6 +8,7 @@ TB_OBJ    := $(TB_BUILD)/obj
 TB_BIN    := $(TB_OBJ)/Vtb_vz_top
 TB_BIN_FULL := $(TB_OBJ)_full/Vtb_vz_top
 TB_LIST   := dv/tests/cases/top.list
+TB_LONG_LIST := dv/tests/cases/top_long.list
 TB_FULL_LIST := dv/tests/cases/top_full.list
 TB_KNOWN  := dv/tests/cases/known_failures.txt
 TB_PAR    ?= $(JOBS)
@@ -20,7 +21,7 @@ MODEL_DIR := dv/model
 TBF_BUILD := $(BUILD)/top_full
 TBF_LIST  := dv/tests/cases/perf_ntt24.list
 
-.PHONY: test-top test-top-full tb-build perf-ntt24 model-selftest
+.PHONY: test-top test-top-long test-top-full tb-build perf-ntt24 model-selftest
 
 # ---------------------------------------------------------------------------
 # Testbench build, once for every case
@@ -56,6 +57,11 @@ endef
 
 test-top: $(TB_BIN)
 	$(call run_case_list,$(TB_LIST),$(TB_BUILD))
+
+# the longer cases of the reduced scratchpad: random programs, 2^16 sweeps,
+# throughput and transfer-share cases; outside CI for their run time
+test-top-long: $(TB_BIN)
+	$(call run_case_list,$(TB_LONG_LIST),$(TB_BUILD)_long)
 
 # cases whose regions need the full scratchpad, on its own build; outside CI,
 # which builds one testbench only
