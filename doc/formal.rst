@@ -84,7 +84,7 @@ The units proved and the sizes used are listed below.
        words, because only the free step fields read them.
    * - ``vz_integrity``
      - Full size (32 entries, 8 error sources), one tracked entry.
-   * - ``vz_load_key``
+   * - ``vz_load_key`` and ``vz_load_key_win``
      - Full size (4 ports, window of 24 bursts per port, 256 landing slots),
        the ring and the releases free.
 

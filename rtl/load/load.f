@@ -7,6 +7,7 @@ rtl/load/vz_load_sum.sv
 rtl/load/vz_load_limbs.sv
 rtl/load/vz_load_spadwr.sv
 rtl/load/vz_load_err.sv
+rtl/load/vz_load_key_win.sv
 rtl/load/vz_load_key.sv
 rtl/load/vz_load_const.sv
 rtl/load/vz_load.sv

@@ -65,8 +65,6 @@ module vz_load_key
   localparam int unsigned PendW     = 8;
   localparam int unsigned LandCntW  = BeatIdxW + 1;
   localparam int unsigned RingW     = SlotW + LogNMax - 8;
-  localparam int unsigned PairW     = KeyContribW + 1;
-  localparam int unsigned IncNW     = 3;
   localparam int unsigned PortCntW  = $clog2(AxiPorts + 1);
   localparam int unsigned PortW     = $clog2(AxiPorts);
   localparam int unsigned GroupCntW = $clog2(NumGroups + 1);
@@ -90,16 +88,6 @@ module vz_load_key
     logic [ModIdxW-1:0]  first_mod;
   } stream_t;
 
-  typedef struct packed {
-    logic [LimbW-1:0]   limb;
-    logic [ModIdxW-1:0] mod_index;
-    logic [WordW-1:0]   q;
-    logic [WordW:0]     mu;
-    logic [5:0]         k;
-    logic [WordW-1:0]   trl_checksum;
-    logic [ModIdxW-1:0] trl_mod_index;
-    logic [LogNW-1:0]   trl_log_n;
-  } win_t;
 
   key_state_e             state_q;
   stream_t                req_q;
@@ -158,20 +146,11 @@ module vz_load_key
   logic [LimbW-1:0]                      open_ptr_q;
   logic [LimbW-1:0]                      checked_q;
   logic                                  lookup_pend_q;
-  logic [KeyLimbWin-1:0]                 win_open_q;
-  logic [KeyLimbWin-1:0]                 win_trl_q;
-  logic [KeyLimbWin-1:0]                 win_bad_q;
-  logic [KeyLimbWin-1:0]                 win_hold_q;
-  logic [KeyLimbWin-1:0][KeyPosW-1:0]    win_cnt_q;
-  logic [KeyLimbWin-1:0][KeyAccW-1:0]    win_acc_q;
-  win_t [KeyLimbWin-1:0]                 win_q;
   logic [LimbW-1:0]                      open_ahead;
-  logic [KeyLimbW-1:0]                   open_slot;
   logic [KeyLimbW-1:0]                   head;
   logic                                  pass;
 
   assign open_ahead  = open_ptr_q - checked_q;
-  assign open_slot   = open_ptr_q[KeyLimbW-1:0];
   assign head        = checked_q[KeyLimbW-1:0];
   assign open_req_o  = active && (open_ptr_q < req_q.limbs) && !lookup_pend_q &&
                        (open_ahead < LimbW'(KeyLimbWin));
@@ -380,172 +359,67 @@ module vz_load_key
   end
 
   // ===========================================================================
-  // Range check and checksum
+  // Key limb windows
   // ===========================================================================
 
-  key_sum_in_t  [AxiPorts-1:0]               sum_in;
-  logic         [AxiPorts-1:0][WordW-1:0]    sum_q;
-  key_range_t   [AxiPorts-1:0]               range_res;
-  key_contrib_t [AxiPorts-1:0]               contrib;
-  logic         [AxiPorts-1:0]               key_data;
-  logic         [AxiPorts-1:0]               key_trl;
+  logic [AxiPorts-1:0][KeyBurstW-1:0]    side_burst;
+  logic [AxiPorts-1:0]                   key_data;
+  logic [KeyLimbWin-1:0][KeyIncW-1:0]    inc_n;
+  logic                                  head_ready;
+  logic [WordW-1:0]                      head_q;
+  logic [MuW-1:0]                        head_mu;
+  logic [KW-1:0]                         head_k;
+  logic [KeyAccW-1:0]                    head_acc;
+  // the reduction constants play no part in the verdict
+  /* verilator lint_off UNUSEDSIGNAL */
+  key_win_t                              res_win;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  res_bad;
+  logic                                  red_go;
+  logic                                  red_ready;
+  logic                                  red_pend_q;
+  logic                                  res_valid;
+  logic [KeyLimbW-1:0]                   res_entry;
+  logic [WordW-1:0]                      res_value;
+  logic                                  ready;
 
-  for (genvar p = 0; p < AxiPorts; p++) begin : gen_sum
-    assign key_data[p] = side_i[p].valid && (side_i[p].stream == StreamW'(KeyStream)) &&
-                         (side_i[p].kind == KindData);
-    assign key_trl[p]  = side_i[p].valid && (side_i[p].stream == StreamW'(KeyStream)) &&
-                         (side_i[p].kind == KindTrailer);
-
-    always_comb begin
-      sum_in[p]       = '0;
-      sum_in[p].valid = key_data[p];
-      sum_in[p].entry = side_i[p].limb[KeyLimbW-1:0];
-      sum_in[p].pos   = {bl_q[side_i[p].burst[KeySlotW-1:0]], side_i[p].beat};
-      sum_in[p].data  = side_i[p].data;
-    end
-
-    assign sum_q[p] = win_q[side_i[p].limb[KeyLimbW-1:0]].q;
-
-    vz_load_sum #(
-      .in_t        (key_sum_in_t),
-      .range_t     (key_range_t),
-      .contrib_t   (key_contrib_t),
-      .EntryBits   (KeyLimbW),
-      .PosBits     (KeyPosW),
-      .ContribBits (KeyContribW)
-    ) u_sum (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .in_i      (sum_in[p]),
-      .q_i       (sum_q[p]),
-      .range_o   (range_res[p]),
-      .contrib_o (contrib[p])
-    );
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_side_burst
+    assign side_burst[p] = bl_q[side_i[p].burst[KeySlotW-1:0]];
   end
 
-  // Contributions of one cycle are added in pairs per window, and both pairs
-  // go into the 80-bit sum the cycle after.
-  logic [KeyLimbWin-1:0][1:0][PairW-1:0] inc_d;
-  logic [KeyLimbWin-1:0][1:0][PairW-1:0] inc_q;
-  logic [KeyLimbWin-1:0][IncNW-1:0]      inc_n_d;
-  logic [KeyLimbWin-1:0][IncNW-1:0]      inc_n_q;
-  logic [KeyLimbWin-1:0]                 range_hit;
-  logic [KeyLimbWin-1:0]                 trl_hit;
-  logic [KeyLimbWin-1:0][2*WordW-1:0]    trl_sel;
-
-  always_comb begin
-    logic [AxiPorts-1:0][KeyContribW-1:0] masked;
-    for (int unsigned e = 0; e < KeyLimbWin; e++) begin
-      masked       = '0;
-      inc_n_d[e]   = '0;
-      range_hit[e] = 1'b0;
-      trl_hit[e]   = 1'b0;
-      trl_sel[e]   = '0;
-      for (int unsigned p = 0; p < AxiPorts; p++) begin
-        if (contrib[p].valid && (contrib[p].entry == KeyLimbW'(e))) begin
-          masked[p]  = contrib[p].value;
-          inc_n_d[e] = inc_n_d[e] + 1'b1;
-        end
-        if (range_res[p].valid && range_res[p].bad && (range_res[p].entry == KeyLimbW'(e))) begin
-          range_hit[e] = 1'b1;
-        end
-        if (key_trl[p] && (side_i[p].limb[KeyLimbW-1:0] == KeyLimbW'(e))) begin
-          trl_hit[e] = 1'b1;
-          trl_sel[e] = side_i[p].data[2*WordW-1:0];
-        end
-      end
-      for (int unsigned h = 0; h < 2; h++) begin
-        inc_d[e][h] = PairW'(masked[2*h]) + PairW'(masked[2*h+1]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inc_q   <= '0;
-      inc_n_q <= '0;
-    end else begin
-      inc_q   <= inc_d;
-      inc_n_q <= inc_n_d;
-    end
-  end
-
-  // ===========================================================================
-  // Window state
-  // ===========================================================================
-
-  logic                red_go;
-  logic                red_ready;
-  logic                red_pend_q;
-  logic                res_valid;
-  logic [KeyLimbW-1:0] res_entry;
-  logic [WordW-1:0]    res_value;
-  logic                ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_open_q <= '0;
-      win_trl_q  <= '0;
-      win_bad_q  <= '0;
-      win_hold_q <= '0;
-      win_cnt_q  <= '0;
-      win_acc_q  <= '0;
-    end else if (take) begin
-      win_open_q <= '0;
-      win_hold_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < KeyLimbWin; e++) begin
-        if (open_done_i && (open_slot == KeyLimbW'(e))) begin
-          win_open_q[e] <= 1'b1;
-          win_trl_q[e]  <= 1'b0;
-          win_bad_q[e]  <= 1'b0;
-          win_hold_q[e] <= 1'b0;
-          win_cnt_q[e]  <= '0;
-          win_acc_q[e]  <= '0;
-        end else begin
-          win_cnt_q[e] <= win_cnt_q[e] + KeyPosW'(inc_n_q[e]);
-          win_acc_q[e] <= win_acc_q[e] + KeyAccW'(inc_q[e][0]) + KeyAccW'(inc_q[e][1]);
-          if (trl_hit[e]) begin
-            win_trl_q[e] <= 1'b1;
-          end
-          if (range_hit[e]) begin
-            win_bad_q[e] <= 1'b1;
-          end
-          // a failed key limb holds its window until the stream is taken again
-          if (red_go && (head == KeyLimbW'(e))) begin
-            win_hold_q[e] <= 1'b1;
-          end else if (pass && (head == KeyLimbW'(e))) begin
-            win_hold_q[e] <= 1'b0;
-            win_open_q[e] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned e = 0; e < KeyLimbWin; e++) begin
-      if (open_done_i && (open_slot == KeyLimbW'(e))) begin
-        win_q[e].limb      <= open_ptr_q;
-        win_q[e].mod_index <= open_mod_o;
-        win_q[e].q         <= open_rsp_i.q;
-        win_q[e].mu        <= open_rsp_i.mu;
-        win_q[e].k         <= open_rsp_i.k;
-      end else if (trl_hit[e]) begin
-        win_q[e].trl_checksum  <= trl_sel[e][WordW-1:0];
-        win_q[e].trl_mod_index <= trl_sel[e][WordW+:ModIdxW];
-        win_q[e].trl_log_n     <= trl_sel[e][WordW+8+:LogNW];
-      end
-    end
-  end
+  vz_load_key_win u_win (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .take_i       (take),
+    .run_i        (state_q == KeyRun),
+    .open_done_i  (open_done_i),
+    .open_limb_i  (open_ptr_q),
+    .open_mod_i   (open_mod_o),
+    .open_rsp_i   (open_rsp_i),
+    .side_i       (side_i),
+    .side_burst_i (side_burst),
+    .data_o       (key_data),
+    .inc_n_o      (inc_n),
+    .head_i       (head),
+    .limb_beats_i (limb_beats_q),
+    .head_ready_o (head_ready),
+    .head_q_o     (head_q),
+    .head_mu_o    (head_mu),
+    .head_k_o     (head_k),
+    .head_acc_o   (head_acc),
+    .red_go_i     (red_go),
+    .pass_i       (pass),
+    .res_entry_i  (res_entry),
+    .res_win_o    (res_win),
+    .res_bad_o    (res_bad)
+  );
 
   // ===========================================================================
   // Key limb verdict
   // ===========================================================================
 
   // Only the oldest unchecked key limb is reduced, so key limbs pass in order.
-  assign ready  = active && win_open_q[head] && win_trl_q[head] && !win_hold_q[head] &&
-                  (win_cnt_q[head] == limb_beats_q);
+  assign ready  = active && head_ready;
   assign red_go = ready && red_ready;
 
   vz_csum_reduce #(
@@ -557,10 +431,10 @@ module vz_load_key
     .in_valid_i  (red_go),
     .in_ready_o  (red_ready),
     .in_tag_i    (head),
-    .in_sum_i    (win_acc_q[head]),
-    .in_q_i      (win_q[head].q),
-    .in_mu_i     (win_q[head].mu),
-    .in_k_i      (win_q[head].k),
+    .in_sum_i    (head_acc),
+    .in_q_i      (head_q),
+    .in_mu_i     (head_mu),
+    .in_k_i      (head_k),
     .out_valid_o (res_valid),
     .out_tag_o   (res_entry),
     .out_r_o     (res_value)
@@ -577,17 +451,12 @@ module vz_load_key
   end
 
   // the range check is reported first, then the trailer, then the checksum
-  // the reduction constants play no part in the verdict
-  /* verilator lint_off UNUSEDSIGNAL */
-  win_t res_win;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic trl_match;
   logic verdict_ok;
 
-  assign res_win    = win_q[res_entry];
   assign trl_match  = (res_win.trl_mod_index == res_win.mod_index) &&
                       (res_win.trl_log_n == req_q.log_n);
-  assign verdict_ok = !win_bad_q[res_entry] && trl_match && (res_value == res_win.trl_checksum);
+  assign verdict_ok = !res_bad && trl_match && (res_value == res_win.trl_checksum);
   assign pass       = res_valid && verdict_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -598,7 +467,7 @@ module vz_load_key
       err_o.stream  <= StreamW'(KeyStream);
       err_o.attempt <= req_q.attempt;
       err_o.limb    <= res_win.limb;
-      if (win_bad_q[res_entry]) begin
+      if (res_bad) begin
         err_o.cause  <= CauseLoadRange;
         err_o.detail <= 64'(res_win.q);
       end else if (!trl_match) begin
@@ -623,7 +492,7 @@ module vz_load_key
   logic [PendW-1:0]     sum_pend_q;
   logic [PortCntW-1:0]  rx_n;
   logic [GroupCntW-1:0] wr_n;
-  logic [IncNW+1:0]     add_n;
+  logic [KeyIncW+1:0]   add_n;
 
   always_comb begin
     rx_n  = '0;
@@ -636,7 +505,7 @@ module vz_load_key
       wr_n = wr_n + GroupCntW'(wr_hit_q[g]);
     end
     for (int unsigned e = 0; e < KeyLimbWin; e++) begin
-      add_n = add_n + (IncNW + 2)'(inc_n_q[e]);
+      add_n = add_n + (KeyIncW + 2)'(inc_n[e]);
     end
   end
 
@@ -772,17 +641,8 @@ module vz_load_key
       land_cnt_q[s] <= LandCntW'(BurstBeats));
   end
 
-  for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_asserts
-    a_beats_open: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      key_data[p] |-> win_open_q[side_i[p].limb[KeyLimbW-1:0]] &&
-                      (win_q[side_i[p].limb[KeyLimbW-1:0]].limb == side_i[p].limb));
-  end
-
   a_checked_in_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
     pass |-> (res_entry == head) && (checked_q < open_ptr_q));
-
-  a_trl_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == KeyRun) |-> (trl_hit & win_trl_q) == '0);
 
   a_closed_drained: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (state_q != KeyIdle) |=> (state_q != KeyIdle) || $past(quiet));

@@ -81,6 +81,7 @@ package vz_load_pkg;
   localparam int unsigned KeyPosW     = KeyBurstW + BeatIdxW;
   localparam int unsigned KeyContribW = KeyPosW + BeatIdxW + BeatSumW + 1;
   localparam int unsigned KeyAccW     = 80;
+  localparam int unsigned KeyIncW     = 3;
 
   // constant beats wait per port, one burst each, for the single consumer
   // output
@@ -237,6 +238,18 @@ package vz_load_pkg;
     logic [KeyLimbW-1:0]    entry;
     logic [KeyContribW-1:0] value;
   } key_contrib_t;
+
+  // open key limb: modulus and trailer fields
+  typedef struct packed {
+    logic [LimbW-1:0]   limb;
+    logic [ModIdxW-1:0] mod_index;
+    logic [WordW-1:0]   q;
+    logic [WordW:0]     mu;
+    logic [5:0]         k;
+    logic [WordW-1:0]   trl_checksum;
+    logic [ModIdxW-1:0] trl_mod_index;
+    logic [LogNW-1:0]   trl_log_n;
+  } key_win_t;
 
   // tags of the work a stream belongs to
   typedef struct packed {

@@ -18,8 +18,8 @@ cover: smtbmc yices
 
 [script]
 # the unit's own assertions stay out, because their inputs are free here
-prove: read_slang -D FORMAL -D SYNTHESIS vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
-cover: read_slang -D FORMAL -D SYNTHESIS -D FV_COVER vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
+prove: read_slang -D FORMAL -D SYNTHESIS vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key_win.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_COVER vz_pkg.sv vz_load_pkg.sv vz_csum_reduce.sv vz_load_sum.sv vz_load_key_win.sv vz_load_key.sv fv_key_window.sv --top fv_key_window
 prep -flatten -top fv_key_window
 memory_map
 opt -fast
@@ -29,5 +29,6 @@ opt -fast
 ../../../rtl/load/vz_load_pkg.sv
 ../../../rtl/common/vz_csum_reduce.sv
 ../../../rtl/load/vz_load_sum.sv
+../../../rtl/load/vz_load_key_win.sv
 ../../../rtl/load/vz_load_key.sv
 fv_key_window.sv
