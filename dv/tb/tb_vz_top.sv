@@ -86,9 +86,9 @@ module tb_vz_top;
 
   always_comb begin
     perf_piped = '0;
-    if (dut.u_load.u_burst.s1_q.valid) perf_piped[dut.u_load.u_burst.s1_q.port] = 1'b1;
-    if (dut.u_load.u_burst.s2_q.valid) perf_piped[dut.u_load.u_burst.s2_q.port] = 1'b1;
-    if (dut.u_load.u_burst.s3_q.valid) perf_piped[dut.u_load.u_burst.s3_q.port] = 1'b1;
+    if (dut.u_load.u_read.u_burst.s1_q.valid) perf_piped[dut.u_load.u_read.u_burst.s1_q.port] = 1'b1;
+    if (dut.u_load.u_read.u_burst.s2_q.valid) perf_piped[dut.u_load.u_read.u_burst.s2_q.port] = 1'b1;
+    if (dut.u_load.u_read.u_burst.s3_q.valid) perf_piped[dut.u_load.u_read.u_burst.s3_q.port] = 1'b1;
   end
 
   always @(negedge clk) begin
@@ -116,7 +116,7 @@ module tb_vz_top;
           cls = PerfSlots;
         end else if (!dut.u_load.u_key.port_ok[p]) begin
           cls = PerfWindow;
-        end else if (!dut.u_load.u_burst.room_data[p]) begin
+        end else if (!dut.u_load.u_read.u_burst.room_data[p]) begin
           cls = PerfTracker;
         end else begin
           cls = PerfPipeline;
@@ -171,7 +171,7 @@ module tb_vz_top;
     end
     key_abort_prev = powered && rst_n && dut.u_load.u_key.state_q == 2'd1 && dut.u_load.u_key.aborted;
     if (powered && rst_n && dut.u_load.u_const.trk_cnt_q != '0 &&
-        dut.u_load.gen_port[AxiPorts-1].u_port.trk_free_q <= vz_load_pkg::TrkReserve) begin
+        dut.u_load.u_read.gen_port[AxiPorts-1].u_port.trk_free_q <= vz_load_pkg::TrkReserve) begin
       const_beside_full++;
     end
   end

@@ -10,4 +10,7 @@ rtl/load/vz_load_err.sv
 rtl/load/vz_load_key_win.sv
 rtl/load/vz_load_key.sv
 rtl/load/vz_load_const.sv
+rtl/load/vz_load_read.sv
+rtl/load/vz_load_steps.sv
+rtl/load/vz_load_lookup.sv
 rtl/load/vz_load.sv
