@@ -1,6 +1,7 @@
 rtl/bcu/vz_bcu_pkg.sv
 rtl/bcu/vz_bcu_recip.sv
 rtl/bcu/vz_bcu_const.sv
+rtl/bcu/vz_bcu_queue.sv
 rtl/bcu/vz_bcu_ctrl.sv
 rtl/bcu/vz_bcu_issue.sv
 rtl/bcu/vz_bcu_rdpath.sv

@@ -52,24 +52,6 @@ module vz_bcu_ctrl
   output ctx_err_t              prep_err_o
 );
 
-  typedef struct packed {
-    logic [JobW-1:0]      job;
-    logic [AttemptW-1:0]  attempt;
-    logic [StepW-1:0]     step;
-    logic [QueueW-1:0]    queue_index;
-    logic [LogNW-1:0]     log_n;
-    logic [PageW-1:0]     region;
-    kind_e                kind;
-    logic [ModIdxW-1:0]   first_mod;
-    logic [ModIdxW-1:0]   src_mod;
-    logic [LimbW-1:0]     limbs;
-    logic [SrcCountW-1:0] sources;
-    logic [SlotW-1:0]     slot_in;
-    logic [SlotW-1:0]     slot_out;
-    logic [SlotW-1:0]     slot_tmp;
-    logic [AxiAddrW-1:0]  const_addr;
-  } step_t;
-
   typedef enum logic [3:0] {
     PrepIdle,
     PrepLookup,
@@ -81,7 +63,6 @@ module vz_bcu_ctrl
     PrepDrain
   } prep_e;
 
-  localparam int unsigned QPtrW = $clog2(QueueDepth);
   localparam int unsigned WordCntW = TermCntW + 1;
   localparam int unsigned BlockW = ConstAddrW + 2;
 
@@ -105,91 +86,25 @@ module vz_bcu_ctrl
   // Step queue
   // ===========================================================================
 
-  // words 6 to 15 of the record are reserved
-  /* verilator lint_off UNUSEDSIGNAL */
-  bcu_rec_t                  rec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  step_t                     in_step;
-  kind_e                     in_kind;
-  step_t                     queue_q       [QueueDepth];
-  logic     [QueueDepth-1:0] queue_valid_q;
-  logic     [QueueDepth-1:0] queue_kill_q;
-  logic     [     QPtrW-1:0] head_q;
-  logic     [     QPtrW-1:0] tail_q;
-  logic                      push;
-  logic                      pop;
+  logic               head_valid;
+  logic               head_kill;
+  step_t              head_step;
+  logic [NumJobs-1:0] queue_busy;
+  logic               pop;
 
-  assign rec = bcu_rec_t'(step_cmd_i.rec);
-
-  always_comb begin
-    unique case (rec.common.opcode)
-      OpBcuLinComb: in_kind = KindLinComb;
-      OpBcuRescale: in_kind = KindRescale;
-      default:      in_kind = KindExt;
-    endcase
-  end
-
-  assign in_step = '{
-          job: step_cmd_i.job,
-          attempt: step_cmd_i.attempt,
-          step: step_cmd_i.step,
-          queue_index: step_cmd_i.queue,
-          log_n: step_cmd_i.log_n,
-          region: step_cmd_i.region_base,
-          kind: in_kind,
-          first_mod: rec.common.first_mod,
-          src_mod: rec.src_mod,
-          limbs: rec.common.limb_count,
-          sources: rec.src_count,
-          slot_in: rec.slot_in,
-          slot_out: rec.slot_out,
-          slot_tmp: rec.slot_tmp,
-          const_addr: {rec.const_addr_hi, rec.const_addr_lo}
-      };
-
-  // no command is taken while in reset
-  logic run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
-  assign step_ready_o = run_q && !queue_valid_q[tail_q];
-  assign push         = step_valid_i && step_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q <= '0;
-      queue_kill_q  <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-    end else begin
-      for (int unsigned e = 0; e < QueueDepth; e++) begin
-        if (queue_valid_q[e] && abort_q[queue_q[e].job]) begin
-          queue_kill_q[e] <= 1'b1;
-        end
-      end
-      if (pop) begin
-        queue_valid_q[head_q] <= 1'b0;
-        head_q                <= head_q + 1'b1;
-      end
-      if (push) begin
-        queue_valid_q[tail_q] <= 1'b1;
-        queue_kill_q[tail_q]  <= 1'b0;
-        tail_q                <= tail_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[tail_q] <= in_step;
-    end
-  end
+  vz_bcu_queue u_queue (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .step_cmd_i   (step_cmd_i),
+    .step_valid_i (step_valid_i),
+    .step_ready_o (step_ready_o),
+    .abort_i      (abort_q),
+    .busy_o       (queue_busy),
+    .head_valid_o (head_valid),
+    .head_kill_o  (head_kill),
+    .head_o       (head_step),
+    .pop_i        (pop)
+  );
 
   // ===========================================================================
   // Current step and limb sequence
@@ -213,10 +128,10 @@ module vz_bcu_ctrl
   logic [   TermCntW-1:0] cur_terms;
   logic                   cur_addend;
 
-  assign head_dead = queue_kill_q[head_q] || abort_q[queue_q[head_q].job];
+  assign head_dead = head_kill || abort_q[head_step.job];
   // a new step waits for the set-up of the last limb of the previous one
   // and for its constant request to be taken
-  assign pop = queue_valid_q[head_q] &&
+  assign pop = head_valid &&
                ((!cur_active_q && (prep_q == PrepIdle) && !send_q && !creq_q.valid) || head_dead);
   assign take_step = pop && !head_dead;
 
@@ -259,7 +174,7 @@ module vz_bcu_ctrl
       if (take_step) begin
         cur_active_q <= 1'b1;
         lead_q       <= 1'b1;
-        seq_scale_q  <= (queue_q[head_q].kind == KindExt);
+        seq_scale_q  <= (head_step.kind == KindExt);
         seq_idx_q    <= '0;
         cbase_q      <= '0;
       end else if (cur_active_q && abort_q[cur_q.job]) begin
@@ -282,7 +197,7 @@ module vz_bcu_ctrl
 
   always_ff @(posedge clk_i) begin
     if (take_step) begin
-      cur_q <= queue_q[head_q];
+      cur_q <= head_step;
     end
   end
 
@@ -628,12 +543,7 @@ module vz_bcu_ctrl
   // ===========================================================================
 
   always_comb begin
-    busy_o = '0;
-    for (int unsigned e = 0; e < QueueDepth; e++) begin
-      if (queue_valid_q[e] && !queue_kill_q[e]) begin
-        busy_o[queue_q[e].job] = 1'b1;
-      end
-    end
+    busy_o = queue_busy;
     if (cur_active_q || send_q) begin
       busy_o[cur_q.job] = 1'b1;
     end
@@ -659,20 +569,6 @@ module vz_bcu_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {step_valid_i, mod_rd_rsp_i.valid, const_beat_i.valid, const_beat_i.done, const_req_ready_i}
   ));
-
-  a_bcu_opcode :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> (rec.common.opcode inside {OpBcuExt, OpBcuRescale, OpBcuLinComb}));
-
-  a_log_n_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> (step_cmd_i.log_n >= LogNW'(LogNMin)) && (step_cmd_i.log_n <= LogNW'(LogNMax)));
-
-  a_counts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> (rec.common.limb_count != '0) && (rec.common.limb_count <= LimbW'(MaxLimbs)) &&
-      ((in_kind == KindRescale) ? ((rec.src_count == '0) && (rec.common.limb_count > 1)) :
-        ((rec.src_count != '0) && (rec.src_count <= SrcCountW'(MaxTerms)))));
 
   a_block_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -90,6 +90,25 @@ package vz_bcu_pkg;
     KindRescale = 2'd2
   } kind_e;
 
+  // decoded step
+  typedef struct packed {
+    logic [JobW-1:0]      job;
+    logic [AttemptW-1:0]  attempt;
+    logic [StepW-1:0]     step;
+    logic [QueueW-1:0]    queue_index;
+    logic [LogNW-1:0]     log_n;
+    logic [PageW-1:0]     region;
+    kind_e                kind;
+    logic [ModIdxW-1:0]   first_mod;
+    logic [ModIdxW-1:0]   src_mod;
+    logic [LimbW-1:0]     limbs;
+    logic [SrcCountW-1:0] sources;
+    logic [SlotW-1:0]     slot_in;
+    logic [SlotW-1:0]     slot_out;
+    logic [SlotW-1:0]     slot_tmp;
+    logic [AxiAddrW-1:0]  const_addr;
+  } step_t;
+
   typedef enum logic [2:0] {
     SrcPrep   = 3'd0,
     SrcRead   = 3'd1,

@@ -1,0 +1,165 @@
+// =============================================================================
+// vz_bcu_queue.sv : step queue of the conversion unit
+// =============================================================================
+
+module vz_bcu_queue
+  import vz_pkg::*;
+  import vz_bcu_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // steps
+  // the window fields of the command belong to the transfer units
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  step_cmd_t step_cmd_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      step_valid_i,
+  output logic      step_ready_o,
+
+  // job state
+  input  logic [NumJobs-1:0] abort_i,
+  output logic [NumJobs-1:0] busy_o,
+
+  // head step
+  output logic  head_valid_o,
+  output logic  head_kill_o,
+  output step_t head_o,
+  input  logic  pop_i
+);
+
+  localparam int unsigned QPtrW = $clog2(QueueDepth);
+
+  // ===========================================================================
+  // Step decode
+  // ===========================================================================
+
+  // words 6 to 15 of the record are reserved
+  /* verilator lint_off UNUSEDSIGNAL */
+  bcu_rec_t rec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  step_t    in_step;
+  kind_e    in_kind;
+
+  assign rec = bcu_rec_t'(step_cmd_i.rec);
+
+  always_comb begin
+    unique case (rec.common.opcode)
+      OpBcuLinComb: in_kind = KindLinComb;
+      OpBcuRescale: in_kind = KindRescale;
+      default:      in_kind = KindExt;
+    endcase
+  end
+
+  assign in_step = '{
+          job: step_cmd_i.job,
+          attempt: step_cmd_i.attempt,
+          step: step_cmd_i.step,
+          queue_index: step_cmd_i.queue,
+          log_n: step_cmd_i.log_n,
+          region: step_cmd_i.region_base,
+          kind: in_kind,
+          first_mod: rec.common.first_mod,
+          src_mod: rec.src_mod,
+          limbs: rec.common.limb_count,
+          sources: rec.src_count,
+          slot_in: rec.slot_in,
+          slot_out: rec.slot_out,
+          slot_tmp: rec.slot_tmp,
+          const_addr: {rec.const_addr_hi, rec.const_addr_lo}
+      };
+
+  // ===========================================================================
+  // Queue
+  // ===========================================================================
+
+  step_t                 queue_q       [QueueDepth];
+  logic [QueueDepth-1:0] queue_valid_q;
+  logic [QueueDepth-1:0] queue_kill_q;
+  logic [     QPtrW-1:0] head_q;
+  logic [     QPtrW-1:0] tail_q;
+  logic                  push;
+
+  // no command is taken while in reset
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign step_ready_o = run_q && !queue_valid_q[tail_q];
+  assign push         = step_valid_i && step_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_valid_q <= '0;
+      queue_kill_q  <= '0;
+      head_q        <= '0;
+      tail_q        <= '0;
+    end else begin
+      for (int unsigned e = 0; e < QueueDepth; e++) begin
+        if (queue_valid_q[e] && abort_i[queue_q[e].job]) begin
+          queue_kill_q[e] <= 1'b1;
+        end
+      end
+      if (pop_i) begin
+        queue_valid_q[head_q] <= 1'b0;
+        head_q                <= head_q + 1'b1;
+      end
+      if (push) begin
+        queue_valid_q[tail_q] <= 1'b1;
+        queue_kill_q[tail_q]  <= 1'b0;
+        tail_q                <= tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      queue_q[tail_q] <= in_step;
+    end
+  end
+
+  assign head_valid_o = queue_valid_q[head_q];
+  assign head_kill_o  = queue_kill_q[head_q];
+  assign head_o       = queue_q[head_q];
+
+  always_comb begin
+    busy_o = '0;
+    for (int unsigned e = 0; e < QueueDepth; e++) begin
+      if (queue_valid_q[e] && !queue_kill_q[e]) begin
+        busy_o[queue_q[e].job] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // the assertions sample the reset, which is not a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_bcu_opcode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (rec.common.opcode inside {OpBcuExt, OpBcuRescale, OpBcuLinComb}));
+
+  a_log_n_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (step_cmd_i.log_n >= LogNW'(LogNMin)) && (step_cmd_i.log_n <= LogNW'(LogNMax)));
+
+  a_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> (rec.common.limb_count != '0) && (rec.common.limb_count <= LimbW'(MaxLimbs)) &&
+      ((in_kind == KindRescale) ? ((rec.src_count == '0) && (rec.common.limb_count > 1)) :
+        ((rec.src_count != '0) && (rec.src_count <= SrcCountW'(MaxTerms)))));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
