@@ -38,6 +38,9 @@ endif
 VL_SIM     := --binary --timing --assert -j $(JOBS) --output-groups 8 --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 VL_RUN     := +verilator+rand+reset+2
+# UNIT_TEST=name runs one named test of a unit testbench
+UNIT_TEST  ?=
+UNIT_SEL    = $(if $(UNIT_TEST),+test=$(UNIT_TEST))
 
 # unit and top-level suites run by make test
 UNIT_TESTS := test-common test-modmul test-spad test-ntt test-cmd test-load test-store test-integrity \
