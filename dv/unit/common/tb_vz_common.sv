@@ -44,6 +44,8 @@ module tb_vz_common;
   int unsigned     passed;
   int unsigned     failed;
 
+  `include "vz_unit_select.svh"
+
   initial clk = 1'b0;
   always #1.389 clk = ~clk;
 
@@ -51,6 +53,7 @@ module tb_vz_common;
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
+    close_test(1);
     $display("watchdog expired after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog");
@@ -615,11 +618,12 @@ module tb_vz_common;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    test_secded();
-    test_fifo();
-    test_agu();
-    test_ram();
-    test_ram_old_word();
+    if (selected("secded")) test_secded();
+    if (selected("fifo")) test_fifo();
+    if (selected("agu")) test_agu();
+    if (selected("ram")) test_ram();
+    if (selected("ram_old_word")) test_ram_old_word();
+    end_tests();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
