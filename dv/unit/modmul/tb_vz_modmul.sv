@@ -111,10 +111,13 @@ module tb_vz_modmul;
   int unsigned     site_changed [14];
   int unsigned     site_flagged [14];
 
+  `include "vz_unit_select.svh"
+
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
+    close_test(1);
     $display("watchdog expired after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog");
@@ -385,6 +388,7 @@ module tb_vz_modmul;
     drive_op(random_op(random_modulus()));
     issue(random_op(NttPrime));
     drain();
+    random_traffic(200);
   endtask
 
   // ===========================================================================
@@ -554,26 +558,7 @@ module tb_vz_modmul;
           "fault at %s changed the output unflagged", site_name(site)));
   endtask
 
-  // ===========================================================================
-  // Sequence
-  // ===========================================================================
-
-  initial begin
-    cycle    = 0;
-    rng      = Seed;
-    passed   = 0;
-    failed   = 0;
-    next_tag = '0;
-    rst_n    = 1'b0;
-    drive_idle();
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-
-    directed();
-    random_traffic(RandomOps);
-    reset_mid_traffic();
-    random_traffic(200);
-
+  task automatic fault_injection();
     for (int unsigned i = 0; i < FaultEpisodes; i++) begin
       fault_episode(i % NumSites);
     end
@@ -592,6 +577,29 @@ module tb_vz_modmul;
              faults_flagged, faults_changed);
     $display("fault injection: %0d of %0d wrong results flagged, %0d correct results flagged",
              ops_changed_flagged, ops_changed, ops_benign_flagged);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    cycle    = 0;
+    rng      = Seed;
+    passed   = 0;
+    failed   = 0;
+    next_tag = '0;
+    rst_n    = 1'b0;
+    drive_idle();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (selected("directed")) directed();
+    if (selected("random_traffic")) random_traffic(RandomOps);
+    if (selected("reset_mid_traffic")) reset_mid_traffic();
+    if (selected("fault_injection")) fault_injection();
+    end_tests();
+
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "test failed");
