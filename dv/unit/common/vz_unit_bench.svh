@@ -206,6 +206,10 @@ endtask
 
 int unsigned passed;
 int unsigned failed;
+// error events that the tests run so far raise on purpose
+int unsigned injected_errors;
+
+`include "vz_unit_select.svh"
 
 task automatic check(input bit ok, input string what);
   if (ok) begin
@@ -304,6 +308,7 @@ task automatic start_bench();
   rd_grants         = 0;
   wr_grants         = 0;
   err_count         = 0;
+  injected_errors   = 0;
   first_start_cycle = 0;
   last_limb_cycle   = 0;
   first_read_cycle  = 0;
@@ -340,6 +345,7 @@ endtask
 
 always @(posedge clk) begin
   if (cycle > WatchdogCycles) begin
+    close_test(1);
     $display("test-%s: %0d passed, %0d failed", UnitName, passed, failed + 1);
     $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
