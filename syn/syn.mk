@@ -56,9 +56,9 @@ gls-bfly: $(NTT_VEC)/seed.hex
 	@rm -rf $(GLS_DIR)
 	@mkdir -p $(GLS_DIR)/lib $(GLS_DIR)/obj
 	sed '/^primitive/,/^endprimitive/d' $(GLS_CELLS) > $(GLS_DIR)/cells.v
-	sed '/task automatic case_fault/,/endtask/d; /case_fault();/d; s/err_count == 5,/err_count == 4,/' \
+	sed '/task automatic case_fault/,/endtask/d; /case_fault();/d' \
 	  dv/unit/ntt/tb_vz_ntt.sv > $(GLS_DIR)/tb_vz_ntt.sv
-	grep -q 'err_count == 4,' $(GLS_DIR)/tb_vz_ntt.sv
+	! grep -q 'case_fault' $(GLS_DIR)/tb_vz_ntt.sv
 	$(VERILATOR) --cc --build -j $(JOBS) --x-initial unique --x-assign unique $(GLS_FLAGS) \
 	  --lib-create vz_ntt_bfly_gate --top-module vz_ntt_bfly -Mdir $(GLS_DIR)/lib \
 	  $(GLS_NET) $(GLS_DIR)/cells.v $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v dv/gls/asap7_seq.v
