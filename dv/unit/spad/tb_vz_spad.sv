@@ -82,6 +82,7 @@ module tb_vz_spad;
 
   initial begin
     #(MaxCycles * 2 * HalfClk);
+    close_test(1);
     $display("watchdog: %0d cycles", MaxCycles);
     $fatal(1);
   end
@@ -92,6 +93,9 @@ module tb_vz_spad;
 
   int n_pass;
   int n_fail;
+
+  `define VZ_SELECT_FAILED n_fail
+  `include "vz_unit_select.svh"
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -1718,22 +1722,26 @@ module tb_vz_spad;
     quiesce();
     check_memory(1'b1);
 
-    phase_skew();
-    phase_random("random", 6, 1500, 3, 0, Rows, 30, 40, 1'b1);
-    phase_random("hazard", 6, 1000, 0, 100, 4, 0, 16, 1'b0);
-    phase_random("transfer hazard", 6, 1000, 3, 100, 4, 0, 16, 1'b1);
-    phase_rate();
-    phase_shaped("beside NTT", 1'b1, 1'b0, 4096, 1, 2);
-    phase_shaped("beside full sides", 1'b0, 1'b1, 4096, 7, 7);
-    phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, SpadYieldAfter + SpadYieldTurns,
-                 SpadYieldAfter + SpadYieldTurns);
-    phase_starve();
-    phase_scrub_idle();
-    phase_scrub_forced();
-    phase_scrub_race();
-    phase_scrub_hazard();
-    phase_reset();
-    phase_random("after reset", 2, 1000, 1, 0, 32, 0, 16, 1'b0);
+    if (selected("skew")) phase_skew();
+    if (selected("random")) phase_random("random", 6, 1500, 3, 0, Rows, 30, 40, 1'b1);
+    if (selected("hazard")) phase_random("hazard", 6, 1000, 0, 100, 4, 0, 16, 1'b0);
+    if (selected("transfer_hazard"))
+      phase_random("transfer hazard", 6, 1000, 3, 100, 4, 0, 16, 1'b1);
+    if (selected("rate")) phase_rate();
+    if (selected("beside_ntt")) phase_shaped("beside NTT", 1'b1, 1'b0, 4096, 1, 2);
+    if (selected("beside_full_sides")) phase_shaped("beside full sides", 1'b0, 1'b1, 4096, 7, 7);
+    if (selected("beside_ntt_and_full_sides")) begin
+      phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, SpadYieldAfter + SpadYieldTurns,
+                   SpadYieldAfter + SpadYieldTurns);
+    end
+    if (selected("starve")) phase_starve();
+    if (selected("scrub_idle")) phase_scrub_idle();
+    if (selected("scrub_forced")) phase_scrub_forced();
+    if (selected("scrub_race")) phase_scrub_race();
+    if (selected("scrub_hazard")) phase_scrub_hazard();
+    if (selected("reset")) phase_reset();
+    if (selected("after_reset")) phase_random("after reset", 2, 1000, 1, 0, 32, 0, 16, 1'b0);
+    end_tests();
 
     $display("cycles %0d, longest wait %0d read, %0d write", cyc, max_rd_wait, max_wr_wait);
     $display("%0d passed, %0d failed", n_pass, n_fail);
