@@ -108,6 +108,8 @@ module tb_vz_load;
   int unsigned     failed;
   longint unsigned cycle;
 
+  `include "vz_unit_select.svh"
+
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -120,6 +122,7 @@ module tb_vz_load;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == WatchdogCycles) begin
+      close_test(1);
       $display("watchdog expired after %0d cycles", WatchdogCycles);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog");
@@ -2182,40 +2185,41 @@ module tb_vz_load;
     wait_cycles(5);
     rst_n = 1'b1;
 
-    t_linear();
-    t_packed();
-    t_gather_modulo();
-    t_reverse_region();
-    t_reverse_memory();
-    t_big_limb();
-    t_concurrent();
-    t_queue_full();
-    t_descriptor_error();
-    t_checksum();
-    t_range();
-    t_trailer();
-    t_extent();
-    t_region();
-    t_slverr();
-    t_decerr_storm();
-    t_producer();
-    t_mod_ded();
-    t_abort();
-    t_abort_skid();
-    t_reset();
-    t_throughput();
-    t_beside_ntt();
-    t_key_ring();
-    t_key_limbs();
-    t_key_range();
-    t_key_checksum();
-    t_key_trailer();
-    t_key_slverr();
-    t_key_abort();
-    t_key_reset();
-    t_key_throughput();
-    t_const_both();
-    t_const_errors();
+    if (selected("linear")) t_linear();
+    if (selected("packed")) t_packed();
+    if (selected("gather_modulo")) t_gather_modulo();
+    if (selected("reverse_region")) t_reverse_region();
+    if (selected("reverse_memory")) t_reverse_memory();
+    if (selected("big_limb")) t_big_limb();
+    if (selected("concurrent")) t_concurrent();
+    if (selected("queue_full")) t_queue_full();
+    if (selected("descriptor_error")) t_descriptor_error();
+    if (selected("checksum")) t_checksum();
+    if (selected("range")) t_range();
+    if (selected("trailer")) t_trailer();
+    if (selected("extent")) t_extent();
+    if (selected("region")) t_region();
+    if (selected("slverr")) t_slverr();
+    if (selected("decerr_storm")) t_decerr_storm();
+    if (selected("producer")) t_producer();
+    if (selected("mod_ded")) t_mod_ded();
+    if (selected("abort")) t_abort();
+    if (selected("abort_skid")) t_abort_skid();
+    if (selected("reset")) t_reset();
+    if (selected("throughput")) t_throughput();
+    if (selected("beside_ntt")) t_beside_ntt();
+    if (selected("key_ring")) t_key_ring();
+    if (selected("key_limbs")) t_key_limbs();
+    if (selected("key_range")) t_key_range();
+    if (selected("key_checksum")) t_key_checksum();
+    if (selected("key_trailer")) t_key_trailer();
+    if (selected("key_slverr")) t_key_slverr();
+    if (selected("key_abort")) t_key_abort();
+    if (selected("key_reset")) t_key_reset();
+    if (selected("key_throughput")) t_key_throughput();
+    if (selected("const_both")) t_const_both();
+    if (selected("const_errors")) t_const_errors();
+    end_tests();
 
     check(stray_reports == 0, $sformatf("%0d reports of unknown or aborted steps", stray_reports));
     check(stray_const == 0, $sformatf("%0d constant beats of unknown or aborted blocks",
