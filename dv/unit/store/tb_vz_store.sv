@@ -85,9 +85,13 @@ module tb_vz_store;
   int              n_pass = 0;
   int              n_fail = 0;
 
+  `define VZ_SELECT_FAILED n_fail
+  `include "vz_unit_select.svh"
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
+      close_test(1);
       $display("watchdog expired at cycle %0d", cycle);
       $display("%0d passed, %0d failed", n_pass, n_fail + 1);
       $fatal(1, "watchdog");
@@ -1222,8 +1226,13 @@ module tb_vz_store;
     ntt_beside = 0;
   endtask
 
+  // runs at full port and scratchpad rates, as after the throughput tests
   task automatic t_reset();
     tb_step_t s;
+    aw_pct    = 100;
+    w_pct     = 100;
+    grant_pct = 100;
+    b_lat     = 20;
     s = default_step(26);
     s.limbs = 3;
     s.page  = 220;
@@ -1237,6 +1246,10 @@ module tb_vz_store;
     s = default_step(27);
     s.page = 230;
     run_good(s, "step in the first cycle after a reset in mid-traffic");
+    aw_pct    = 75;
+    w_pct     = 80;
+    grant_pct = 80;
+    b_lat     = MaxBLat;
   endtask
 
 
@@ -1594,6 +1607,19 @@ module tb_vz_store;
     prod_count[26] = 64;
   endtask
 
+  // heavy backpressure and a slow scratchpad
+  task automatic t_heavy_backpressure();
+    tb_step_t s;
+    aw_pct    = 30;
+    w_pct     = 35;
+    grant_pct = 40;
+    b_lat     = 200;
+    s = default_step(22);
+    s.limbs = 2;
+    s.page  = 180;
+    run_good(s, "heavy backpressure");
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1616,42 +1642,27 @@ module tb_vz_store;
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
-    t_modifiers();
-    t_chain();
-    t_errors();
-    t_poison();
-    t_abort();
-    t_last_slverr();
-    t_decerr();
-    t_completion();
-    t_concurrent();
-    t_throughput();
-    t_beside_ntt();
-    t_reset();
-    aw_pct    = 75;
-    w_pct     = 80;
-    grant_pct = 80;
-    b_lat     = MaxBLat;
-    t_wait_beside();
-    t_five_jobs();
-    t_two_steps();
-    t_retry_fence();
-    t_abort_many();
-    t_reset_many();
-    t_all_records();
-
-    // heavy backpressure and a slow scratchpad
-    aw_pct    = 30;
-    w_pct     = 35;
-    grant_pct = 40;
-    b_lat     = 200;
-    begin
-      tb_step_t s;
-      s = default_step(22);
-      s.limbs = 2;
-      s.page  = 180;
-      run_good(s, "heavy backpressure");
-    end
+    if (selected("modifiers")) t_modifiers();
+    if (selected("chain")) t_chain();
+    if (selected("errors")) t_errors();
+    if (selected("poison")) t_poison();
+    if (selected("abort")) t_abort();
+    if (selected("last_slverr")) t_last_slverr();
+    if (selected("decerr")) t_decerr();
+    if (selected("completion")) t_completion();
+    if (selected("concurrent")) t_concurrent();
+    if (selected("throughput")) t_throughput();
+    if (selected("beside_ntt")) t_beside_ntt();
+    if (selected("reset")) t_reset();
+    if (selected("wait_beside")) t_wait_beside();
+    if (selected("five_jobs")) t_five_jobs();
+    if (selected("two_steps")) t_two_steps();
+    if (selected("retry_fence")) t_retry_fence();
+    if (selected("abort_many")) t_abort_many();
+    if (selected("reset_many")) t_reset_many();
+    if (selected("all_records")) t_all_records();
+    if (selected("heavy_backpressure")) t_heavy_backpressure();
+    end_tests();
 
     repeat (20) @(posedge clk);
     check(busy == '0, "idle at the end");
