@@ -524,6 +524,8 @@ module tb_vz_integrity;
   int unsigned failed;
   int unsigned cycle;
 
+  `include "vz_unit_select.svh"
+
   task automatic mismatch(input string what, input longint got, input longint exp);
     errors++;
     if (errors <= ShowErrors) begin
@@ -1308,7 +1310,9 @@ module tb_vz_integrity;
     end
   end
 
+  // from a fresh reset, whatever the scenario before left
   task automatic scen_random(input int n, input int resets);
+    do_reset();
     begin_scenario($sformatf("random traffic, %0d cycles", n));
     cov_on = 1'b1;
     set_regs(2, 30, 40);
@@ -1360,18 +1364,18 @@ module tb_vz_integrity;
     set_regs(2, 1000, 100);
     do_reset();
 
-    scen_first_error();
-    scen_stale();
-    scen_retry_limit();
-    scen_drain_timeout();
-    scen_watchdog();
-    scen_overflow();
-    scen_counters();
-    scen_parallel();
-    scen_close();
-    scen_reset();
-    do_reset();
-    scen_random(RandCycles, 3);
+    if (selected("first_error")) scen_first_error();
+    if (selected("stale")) scen_stale();
+    if (selected("retry_limit")) scen_retry_limit();
+    if (selected("drain_timeout")) scen_drain_timeout();
+    if (selected("watchdog")) scen_watchdog();
+    if (selected("overflow")) scen_overflow();
+    if (selected("counters")) scen_counters();
+    if (selected("parallel")) scen_parallel();
+    if (selected("close")) scen_close();
+    if (selected("reset")) scen_reset();
+    if (selected("random")) scen_random(RandCycles, 3);
+    end_tests();
 
     $display("%0d cycles, %0d compares, %0d mismatches", cycle, checks, errors);
     $display("%0d passed, %0d failed", passed, failed);
@@ -1384,6 +1388,7 @@ module tb_vz_integrity;
   // cycle watchdog
   initial begin
     repeat (MaxCycles) @(posedge clk);
+    close_test(1);
     $display("0 passed, 1 failed");
     $fatal(1, "testbench timed out");
   end
