@@ -61,6 +61,12 @@ function automatic bit selected(input string name);
   return 1'b1;
 endfunction
 
+// true when no +test is given and every test runs
+function automatic bit whole_suite();
+  string name;
+  return !$value$plusargs("test=%s", name);
+endfunction
+
 // after the last test, before the checks of the whole run
 function automatic void end_tests();
   close_test(0);
