@@ -154,6 +154,9 @@ module tb_vz_cmd;
   int n_pass;
   int n_fail;
 
+  `define VZ_SELECT_FAILED n_fail
+  `include "vz_unit_select.svh"
+
   function automatic void check(input bit cond, input string msg);
     if (cond) begin
       n_pass++;
@@ -166,6 +169,7 @@ module tb_vz_cmd;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > Watchdog) begin
+      close_test(1);
       $display("watchdog expired at cycle %0d", cycle);
       $display("%0d passed, %0d failed", n_pass, n_fail + 1);
       $fatal(1, "watchdog");
@@ -1182,6 +1186,9 @@ module tb_vz_cmd;
   // Tests
   // ===========================================================================
 
+  bit registers_done;
+  bit modtab_done;
+
   task automatic test_registers();
     logic [31:0] d;
     $display("-- registers");
@@ -1312,6 +1319,7 @@ module tb_vz_cmd;
     wr(RegModBase + 16'h78, 32'hFFFF_FFFE);
     rd_check(RegModBase + 16'h78, 32'h0, "MOD_MU_HI bit 0 only");
     rd_check(RegModBase + 16'h7C, 32'h0001_0F20, "MOD_CFG kept by MU_HI write");
+    registers_done = 1'b1;
   endtask
 
   task automatic test_modtab();
@@ -1365,6 +1373,29 @@ module tb_vz_cmd;
     @(posedge clk);
     seed_ded <= '0;
     rd_check(RegModBase + 16'(16 * 57) + 16'hC, 32'h0000_101F, "seed error cleared VALID");
+    modtab_done = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // State left by the register and modulus table tests
+  // ===========================================================================
+
+  // A test that runs alone sets this state up itself. Modulus 57 is written
+  // invalid, as the seed-table double error of test_modtab leaves it.
+  task automatic after_registers();
+    if (registers_done) return;
+    wr(RegIrqStatus, 32'h1 << 15);
+    wr(RegQueueFail, 32'h1 << 15);
+    registers_done = 1'b1;
+  endtask
+
+  task automatic after_modtab();
+    after_registers();
+    if (modtab_done) return;
+    for (int m = 0; m < NumModuli; m++) begin
+      write_modulus(m, 32'h7FFF_0001 + 32'(2 * m), 31, (m == 50) ? 13 : 16, (m != 55) && (m != 57));
+    end
+    modtab_done = 1'b1;
   endtask
 
   // every rule rejected with its number
@@ -1372,6 +1403,7 @@ module tb_vz_cmd;
     int      q;
     dwords_t w;
     $display("-- validation rules");
+    after_modtab();
     q = 2;
     queue_setup(q, 6, 5);
 
@@ -1572,6 +1604,7 @@ module tb_vz_cmd;
   task automatic test_wait_prev();
     dwords_t w;
     $display("-- queues with WAIT_PREV");
+    after_modtab();
     for (int q = 8; q < 12; q++) queue_setup(q, 4, 4);
     for (int n = 0; n < 12; n++) begin
       for (int q = 8; q < 12; q++) begin
@@ -1640,6 +1673,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     int          n;
     $display("-- full job table");
+    after_modtab();
 
     // a DEPENDENCY in queue 0 while every other entry is free
     queue_setup(0, 2, 2);
@@ -1721,6 +1755,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     int          t0;
     $display("-- completion ring wrap and full");
+    after_modtab();
     queue_setup(1, 4, 1);
     queue_setup(6, 4, 4);
     auto_cr[1] = 1'b0;
@@ -1761,6 +1796,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     int          t0;
     $display("-- interrupt and register cycles");
+    after_modtab();
     wr(RegIrqStatus, 32'hFFFF_FFFF);
     wr(RegIrqEnable, 32'h1 << 16);
 
@@ -1837,6 +1873,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     int          t0;
     $display("-- entry reservation");
+    after_modtab();
     queue_setup(0, 5, 0);
     queue_setup(3, 5, 4);
     auto_cr[0] = 1'b0;
@@ -1875,6 +1912,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     int          t0;
     $display("-- completion write errors");
+    after_modtab();
     queue_setup(4, 4, 4);
     wr(RegIrqEnable, 32'h1 << 17);
     cpl_fail_left[4] = 2;
@@ -1925,6 +1963,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     int          t0;
     $display("-- descriptor errors");
+    after_modtab();
     queue_setup(7, 3, 4);
     std_job(w, 32'hF000, 12, 1, 4, 1'b0);
     put_desc(7, w, exp_ok(w[0], 0));
@@ -1980,6 +2019,7 @@ module tb_vz_cmd;
     dwords_t w;
     exp_t    e;
     $display("-- abort, retry and fault");
+    after_modtab();
     queue_setup(12, 4, 4);
     queue_setup(13, 4, 4);
 
@@ -2038,6 +2078,7 @@ module tb_vz_cmd;
     dwords_t w;
     int      left;
     $display("-- starvation limit");
+    after_modtab();
     queue_setup(14, 6, 6);
     queue_setup(5, 2, 2);
     wr(RegStarve, 32'd300);
@@ -2069,6 +2110,7 @@ module tb_vz_cmd;
     dwords_t w;
     exp_t    e;
     $display("-- random traffic");
+    after_modtab();
     desc_ready_pct = 60;
     cpl_ready_pct  = 50;
     unit_ready_pct = 60;
@@ -2111,6 +2153,7 @@ module tb_vz_cmd;
     logic [31:0] d;
     logic        err;
     $display("-- reset under traffic");
+    after_modtab();
     queue_setup(10, 3, 3);
     for (int n = 0; n < 6; n++) begin
       std_job(w, 32'h7000 + 32'(n), 12, 2, 6, 1'b0);
@@ -2177,6 +2220,8 @@ module tb_vz_cmd;
     cycle             = 0;
     n_pass            = 0;
     n_fail            = 0;
+    registers_done    = 1'b0;
+    modtab_done       = 1'b0;
     for (int q = 0; q < NumQueues; q++) begin
       cpl_fail_left[q] = 0;
       dr_size[q]       = 1;
@@ -2200,26 +2245,30 @@ module tb_vz_cmd;
     spad_clear_done = 1'b1;
     wait_done(50000, "first job");
 
-    test_registers();
-    test_modtab();
-    test_validation();
-    test_wait_prev();
-    test_full_table();
-    test_cpl_ring();
-    test_irq_cycles();
-    test_reservation();
-    test_cpl_errors();
-    test_desc_errors();
-    test_aborts();
-    test_starve();
-    test_random();
-    test_reset();
+    if (selected("registers")) test_registers();
+    if (selected("modtab")) test_modtab();
+    if (selected("validation")) test_validation();
+    if (selected("wait_prev")) test_wait_prev();
+    if (selected("full_table")) test_full_table();
+    if (selected("cpl_ring")) test_cpl_ring();
+    if (selected("irq_cycles")) test_irq_cycles();
+    if (selected("reservation")) test_reservation();
+    if (selected("cpl_errors")) test_cpl_errors();
+    if (selected("desc_errors")) test_desc_errors();
+    if (selected("aborts")) test_aborts();
+    if (selected("starve")) test_starve();
+    if (selected("random")) test_random();
+    if (selected("reset")) test_reset();
+    end_tests();
 
     repeat (20) @(posedge clk);
     $display(
       "attempt starts %0d, retries %0d, faults %0d, WAIT_PREV starts %0d, steps %0d, completion writes %0d",
       starts, retries_seen, faults_seen, wait_prev_starts, dispatched, cpl_writes);
-    check(retries_seen > 10 && wait_prev_starts > 10 && dispatched > 500, "traffic mix exercised");
+    // the mix is a figure of the whole suite, which no single test reaches
+    if (whole_suite()) begin
+      check(retries_seen > 10 && wait_prev_starts > 10 && dispatched > 500, "traffic mix exercised");
+    end
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "tb_vz_cmd failed");
     $finish;
