@@ -43,6 +43,9 @@ VL_OPT     ?=
 ifneq ($(VL_OPT),)
 VL_SIM     += -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT)
 endif
+# UNIT_TEST=name runs one named test of a unit testbench
+UNIT_TEST  ?=
+UNIT_SEL    = $(if $(UNIT_TEST),+test=$(UNIT_TEST))
 
 # unit and top-level suites run by make test
 UNIT_TESTS := test-common test-modmul test-spad test-ntt test-cmd test-load test-store test-integrity \
