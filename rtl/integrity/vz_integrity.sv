@@ -24,6 +24,7 @@ module vz_integrity
   input  logic       [NumJobs-1:0]              job_active_i,
   input  logic       [NumJobs-1:0]              job_progress_i,
   input  logic       [NumJobs-1:0]              xfer_refused_i,
+  input  logic       [NumJobs-1:0]              turn_wait_i,
   input  logic       [NumExec-1:0][NumJobs-1:0] unit_busy_i,
   output logic       [NumJobs-1:0]              abort_mask_o,
 
@@ -390,14 +391,17 @@ module vz_integrity
   // ===========================================================================
 
   // One timer per entry: the watchdog while the attempt runs, counting active
-  // cycles without progress, and the drain timer once it is aborted. The
+  // cycles without progress that are neither waiting for the scratchpad nor
+  // for the store engine's turn, and the drain timer once it is aborted. The
   // drain count starts from the registered abort to keep the error intake
   // off the timer, so the first cycle after the abort is never a timeout.
   logic [NumJobs-1:0]             abort_new_q;
   logic                           drain_small;
   logic [NumJobs-1:0][TimerW-1:0] timer_inc;
+  logic [NumJobs-1:0]             counting;
 
   assign drain_small = (regs_i.drain_timeout <= TimerW'(2));
+  assign counting    = job_active_i & wdog_en_q & ~xfer_refused_i & ~turn_wait_i;
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_timer
     assign timer_inc[j] = (timer_q[j] == '1) ? timer_q[j] : timer_q[j] + 1'b1;
@@ -416,7 +420,7 @@ module vz_integrity
         end else if (state_q[j] == EntRun) begin
           if (job_progress_i[j]) begin
             timer_q[j] <= '0;
-          end else if (job_active_i[j] && wdog_en_q[j] && !xfer_refused_i[j]) begin
+          end else if (counting[j]) begin
             timer_q[j] <= timer_q[j] + 1'b1;
           end
         end else if (state_q[j] == EntAbort) begin
@@ -647,7 +651,7 @@ module vz_integrity
 
   a_inputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({job_start_i.valid, close_req_i.valid, fault_pop_i, job_active_i,
-                 job_progress_i, xfer_refused_i, unit_busy_i}));
+                 job_progress_i, xfer_refused_i, turn_wait_i, unit_busy_i}));
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

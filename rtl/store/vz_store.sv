@@ -37,6 +37,7 @@ module vz_store
   input  logic [SpadGroups-1:0]       spad_rd_gnt_i,
   input  spad_rd_rsp_t                spad_rd_rsp_i,
   output logic [NumJobs-1:0]          xfer_refused_o,
+  output logic [NumJobs-1:0]          turn_wait_o,
 
   // AXI write channels
   output axi_ax_t [AxiPorts-1:0]      aw_o,
@@ -87,6 +88,7 @@ module vz_store
   logic [NumJobs-1:0] steps_busy;
   logic [NumJobs-1:0][AttemptW-1:0] job_attempt;
   logic [NumJobs-1:0] job_stale;
+  logic [NumJobs-1:0] turn_ready;
   logic               act_valid;
   st_step_t           act;
   logic               act_link;
@@ -117,7 +119,8 @@ module vz_store
     .abort_i      (abort_q),
     .attempt_o    (job_attempt),
     .stale_i      (job_stale),
-    .busy_o       (steps_busy)
+    .busy_o       (steps_busy),
+    .turn_wait_o  (turn_ready)
   );
 
   vz_store_agen u_agen (
@@ -221,6 +224,8 @@ module vz_store
   st_trl_t    [NumAcc-1:0]                                  trl;
   logic       [AxiPorts-1:0]                                trl_take;
   logic       [AxiPorts-1:0][AccW-1:0]                      trl_acc;
+  logic       [AxiPorts-1:0]                                w_moved;
+  logic       [AxiPorts-1:0][JobW-1:0]                      w_moved_job;
 
   for (genvar p = 0; p < AxiPorts; p++) begin : g_port
     logic     [SpadGroups-1:0] port_land;
@@ -258,6 +263,8 @@ module vz_store
       .land_poison_i (land_poison),
       .sum_o         (sum[p]),
       .poison_o      (poison[p]),
+      .w_moved_o     (w_moved[p]),
+      .w_moved_job_o (w_moved_job[p]),
       .trl_i         (trl),
       .trl_take_o    (trl_take[p]),
       .trl_acc_o     (trl_acc[p]),
@@ -270,6 +277,8 @@ module vz_store
   // ===========================================================================
   // Scratchpad reads and checksums
   // ===========================================================================
+
+  logic [NumJobs-1:0] rd_granted;
 
   vz_store_rdsched u_rdsched (
     .clk_i         (clk_i),
@@ -284,7 +293,8 @@ module vz_store
     .land_tag_o    (land_tag),
     .land_data_o   (land_data),
     .land_poison_o (land_poison),
-    .refused_o     (xfer_refused_o)
+    .refused_o     (xfer_refused_o),
+    .granted_o     (rd_granted)
   );
 
   vz_store_csum u_csum (
@@ -373,6 +383,68 @@ module vz_store
   assign busy_o = steps_busy | limbs_busy | err_pend;
 
   // ===========================================================================
+  // Turn waits for the watchdog
+  // ===========================================================================
+
+  // A job whose STORE has its next limb ready and waits for its turn is
+  // reported only if another job had a read grant or a W beat in that cycle
+  // or the 16 before it. A stalled engine therefore lets every waiting job
+  // count again. Grants, W beats and ready records arrive one cycle old and
+  // the report is registered once more, two cycles after the wait.
+  localparam int unsigned MoveWindow = 16;
+  localparam int unsigned MoveCntW = $clog2(MoveWindow + 1);
+
+  logic [NumJobs-1:0]               w_moved_d;
+  logic [NumJobs-1:0]               w_moved_q;
+  logic [NumJobs-1:0]               moved;
+  logic [NumJobs-1:0][MoveCntW-1:0] recent_q;
+  logic [NumJobs-1:0]               mover;
+  logic                             any_mover;
+  logic                             two_movers;
+  logic [NumJobs-1:0]               turn_wait_q;
+
+  always_comb begin
+    w_moved_d = '0;
+    for (int p = 0; p < AxiPorts; p++) begin
+      if (w_moved[p]) begin
+        w_moved_d[w_moved_job[p]] = 1'b1;
+      end
+    end
+  end
+
+  assign moved = rd_granted | w_moved_q;
+
+  always_comb begin
+    any_mover  = 1'b0;
+    two_movers = 1'b0;
+    for (int j = 0; j < NumJobs; j++) begin
+      mover[j]   = moved[j] || (recent_q[j] != '0);
+      two_movers = two_movers || (any_mover && mover[j]);
+      any_mover  = any_mover || mover[j];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_moved_q   <= '0;
+      recent_q    <= '0;
+      turn_wait_q <= '0;
+    end else begin
+      w_moved_q <= w_moved_d;
+      for (int j = 0; j < NumJobs; j++) begin
+        if (moved[j]) begin
+          recent_q[j] <= MoveCntW'(MoveWindow);
+        end else if (recent_q[j] != '0) begin
+          recent_q[j] <= recent_q[j] - 1'b1;
+        end
+        turn_wait_q[j] <= turn_ready[j] && (two_movers || (any_mover && !mover[j]));
+      end
+    end
+  end
+
+  assign turn_wait_o = turn_wait_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -397,6 +469,12 @@ module vz_store
 
   a_event_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
     err_event_o.valid |-> busy_past_q[err_event_o.job]);
+
+  a_turn_wait_moving: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (turn_wait_q != '0) |-> $past(any_mover));
+
+  a_turn_wait_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (turn_wait_q & ~$past(turn_ready)) == '0);
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

@@ -43,6 +43,10 @@ module vz_store_port
   output st_sum_t                              sum_o,
   output st_poison_t                           poison_o,
 
+  // job data beat taken on W
+  output logic                                 w_moved_o,
+  output logic [JobW-1:0]                      w_moved_job_o,
+
   // trailers and completion records
   input  st_trl_t [NumAcc-1:0]                 trl_i,
   output logic                                 trl_take_o,
@@ -527,7 +531,9 @@ module vz_store_port
     end
   end
 
-  assign w_valid_o = w_valid_q;
+  assign w_valid_o     = w_valid_q;
+  assign w_moved_o     = w_fire && (w_kind_q != KindCpl);
+  assign w_moved_job_o = w_job_q;
 
   // ===========================================================================
   // Assertions

@@ -25,8 +25,9 @@ module vz_store_rdsched
   output logic      [SpadGroups-1:0][AxiDataW-1:0]         land_data_o,
   output logic      [SpadGroups-1:0]                       land_poison_o,
 
-  // jobs with a beat waiting for the scratchpad in the cycle before
-  output logic      [NumJobs-1:0]                          refused_o
+  // jobs with a beat refused or granted in the cycle before
+  output logic      [NumJobs-1:0]                          refused_o,
+  output logic      [NumJobs-1:0]                          granted_o
 );
 
   localparam int unsigned PortW = $clog2(AxiPorts);
@@ -198,6 +199,32 @@ module vz_store_rdsched
   assign land_tag_o    = land_tag_q;
   assign land_data_o   = land_data_q;
   assign land_poison_o = land_poison_q;
+
+  // ===========================================================================
+  // Granted beats by job
+  // ===========================================================================
+
+  logic [NumJobs-1:0] granted_d;
+  logic [NumJobs-1:0] granted_q;
+
+  always_comb begin
+    granted_d = '0;
+    for (int g = 0; g < SpadGroups; g++) begin
+      if (slot_valid_q[g] && spad_rd_gnt_i[g]) begin
+        granted_d[slot_job_q[g]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+    end else begin
+      granted_q <= granted_d;
+    end
+  end
+
+  assign granted_o = granted_q;
 
   // ===========================================================================
   // Assertions

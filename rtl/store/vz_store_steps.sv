@@ -32,7 +32,8 @@ module vz_store_steps
   input  logic [NumJobs-1:0]               abort_i,
   output logic [NumJobs-1:0][AttemptW-1:0] attempt_o,
   input  logic [NumJobs-1:0]               stale_i,
-  output logic [NumJobs-1:0]               busy_o
+  output logic [NumJobs-1:0]               busy_o,
+  output logic [NumJobs-1:0]               turn_wait_o
 );
 
   localparam int unsigned StepBits = $bits(st_step_t);
@@ -361,6 +362,29 @@ module vz_store_steps
       end
     end
   end
+
+  // jobs with a record ready for its next limb and waiting for its turn
+  logic [NumJobs-1:0] turn_wait_d;
+  logic [NumJobs-1:0] turn_wait_q;
+
+  always_comb begin
+    turn_wait_d = '0;
+    for (int r = 0; r < NumRec; r++) begin
+      if (servable[r]) begin
+        turn_wait_d[job_q[r]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_wait_q <= '0;
+    end else begin
+      turn_wait_q <= turn_wait_d;
+    end
+  end
+
+  assign turn_wait_o = turn_wait_q;
 
   // ===========================================================================
   // Assertions

@@ -75,6 +75,7 @@ module vz_top
   logic        [NumJobs-1:0]     job_progress;
   logic        [NumJobs-1:0]     load_refused;
   logic        [NumJobs-1:0]     store_refused;
+  logic        [NumJobs-1:0]     store_turn_wait;
 
   // errors and counters
   err_event_t  [NumErrSrc-1:0]   err_event;
@@ -275,6 +276,7 @@ module vz_top
     .spad_rd_gnt_i   (store_rd_gnt),
     .spad_rd_rsp_i   (store_rd_rsp),
     .xfer_refused_o  (store_refused),
+    .turn_wait_o     (store_turn_wait),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -455,6 +457,7 @@ module vz_top
     .job_active_i   (job_active),
     .job_progress_i (job_progress),
     .xfer_refused_i (load_refused | store_refused),
+    .turn_wait_i    (store_turn_wait),
     .unit_busy_i    (unit_busy),
     .abort_mask_o   (abort_mask),
     .close_req_i    (close_req),
