@@ -320,6 +320,7 @@ module vz_cmd
     .unit_prog_i    (unit_prog_i),
     .prog_query_i   (prog_query_i),
     .prog_count_o   (prog_count_o),
+    .store_busy_i   (unit_busy_i[ExecStore]),
     .job_active_o   (job_active_o),
     .job_progress_o (job_progress_o)
   );

@@ -37,6 +37,7 @@ module vz_cmd_disp
   input  unit_prog_t  [NumExec-1:0]                unit_prog_i,
   input  prog_query_t [NumExec-1:0]                prog_query_i,
   output logic        [NumExec-1:0][LimbW-1:0]     prog_count_o,
+  input  logic        [NumJobs-1:0]                store_busy_i,
   output logic        [NumJobs-1:0]                job_active_o,
   output logic        [NumJobs-1:0]                job_progress_o
 );
@@ -390,7 +391,9 @@ module vz_cmd_disp
 
   // A started step that waits for its producer's next limb is not running,
   // so a job queued behind another tenant's step does not count for the
-  // watchdog.
+  // watchdog. A job whose steps are done stays active while the store
+  // engine holds its close, so a write response that never comes still
+  // expires the watchdog.
   logic [NumJobs-1:0][MaxSteps-1:0] running_step;
 
   for (genvar j = 0; j < NumJobs; j++) begin : g_running
@@ -410,7 +413,8 @@ module vz_cmd_disp
       progress_q <= '0;
     end else begin
       for (int j = 0; j < NumJobs; j++) begin
-        active_q[j] <= run_i[j] && (running_step[j] != '0);
+        active_q[j] <= run_i[j] && ((running_step[j] != '0) ||
+                                    (steps_done_o[j] && store_busy_i[j]));
       end
       progress_q <= limb_job;
     end
