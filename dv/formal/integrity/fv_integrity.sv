@@ -20,6 +20,7 @@ module fv_integrity
   input logic       [  NumJobs-1:0]              job_active_i,
   input logic       [  NumJobs-1:0]              job_progress_i,
   input logic       [  NumJobs-1:0]              xfer_refused_i,
+  input logic       [  NumJobs-1:0]              turn_wait_i,
   input logic       [  NumExec-1:0][NumJobs-1:0] unit_busy_i,
   input close_req_t                              close_req_i
 `endif
@@ -44,6 +45,7 @@ module fv_integrity
   logic       [  NumJobs-1:0]               job_active_i;
   logic       [  NumJobs-1:0]               job_progress_i;
   logic       [  NumJobs-1:0]               xfer_refused_i;
+  logic       [  NumJobs-1:0]               turn_wait_i;
   logic       [  NumExec-1:0][ NumJobs-1:0] unit_busy_i;
   close_req_t                               close_req_i;
   int                                       cycle;
@@ -84,6 +86,7 @@ module fv_integrity
     .job_active_i  (job_active_i),
     .job_progress_i(job_progress_i),
     .xfer_refused_i(xfer_refused_i),
+    .turn_wait_i   (turn_wait_i),
     .unit_busy_i   (unit_busy_i),
     .abort_mask_o  (mask),
     .close_req_i   (close_req_i),
@@ -288,6 +291,7 @@ module fv_integrity
     job_active_i   = '0;
     job_progress_i = '0;
     xfer_refused_i = '0;
+    turn_wait_i    = '0;
     unit_busy_i    = '0;
     close_req_i    = '0;
     seen           = '{default: 0};
@@ -349,6 +353,7 @@ module fv_integrity
         job_active_i[e]   = sim_live[e] && ($urandom_range(99) < 80);
         job_progress_i[e] = job_active_i[e] && ($urandom_range(99) < 5);
         xfer_refused_i[e] = job_active_i[e] && ($urandom_range(99) < 20);
+        turn_wait_i[e]    = job_active_i[e] && ($urandom_range(99) < 10);
         for (int u = 0; u < NumExec; u++) begin
           if ($urandom_range(99) < 10) begin
 `ifdef FV_UNITS_STRICT

@@ -30,6 +30,7 @@ module tb_vz_integrity;
   logic          [  NumJobs-1:0]              active;
   logic          [  NumJobs-1:0]              progress;
   logic          [  NumJobs-1:0]              refused;
+  logic          [  NumJobs-1:0]              turn_wait;
   logic          [  NumExec-1:0][NumJobs-1:0] busy;
   logic          [  NumJobs-1:0]              mask;
   close_req_t                                 creq;
@@ -52,6 +53,7 @@ module tb_vz_integrity;
     .job_active_i  (active),
     .job_progress_i(progress),
     .xfer_refused_i(refused),
+    .turn_wait_i   (turn_wait),
     .unit_busy_i   (busy),
     .abort_mask_o  (mask),
     .close_req_i   (creq),
@@ -378,7 +380,9 @@ module tb_vz_integrity;
         end
       end else if (m[j].st == MRun) begin
         if (progress[j]) nx[j].timer = 0;
-        else if (active[j] && !refused[j] && (m[j].budget != 0)) nx[j].timer = m[j].timer + 1;
+        else if (active[j] && !refused[j] && !turn_wait[j] && (m[j].budget != 0)) begin
+          nx[j].timer = m[j].timer + 1;
+        end
       end else if (m[j].st == MAbort) begin
         if (m[j].timer != 32'hffff_ffff) nx[j].timer = m[j].timer + 1;
       end else if (m[j].st == MRetire) begin
@@ -616,9 +620,10 @@ module tb_vz_integrity;
     model_on = 1'b0;
     rst_n    = 1'b0;
     idle_inputs();
-    active = '0;
-    refused = '0;
-    busy   = '0;
+    active    = '0;
+    refused   = '0;
+    turn_wait = '0;
+    busy      = '0;
     repeat (3) @(posedge clk);
     #3;
     rst_n = 1'b1;
@@ -955,6 +960,110 @@ module tb_vz_integrity;
     end_scenario();
   endtask
 
+  // A ready STORE waiting its turn pauses the watchdog. When the store
+  // engine stalls, the turn waits fall and every waiting job expires at its
+  // own budget.
+  task automatic scen_turn_wait();
+    int t0;
+    int expired [3];
+    bit faulted [3];
+    begin_scenario("turn waits pause the watchdog until the store engine stalls");
+    set_regs(0, 1000, 100);
+    for (int k = 0; k < 3; k++) begin
+      start_job(14 + k, 1, 20 + 4 * k);
+      tick();
+    end
+    for (int k = 0; k < 3; k++) begin
+      active[14 + k]    = 1'b1;
+      turn_wait[14 + k] = 1'b1;
+    end
+    // entry 16 is served and counts on its own until its limb finishes
+    turn_wait[16] = 1'b0;
+    ticks(20);
+    progress[16] = 1'b1;
+    tick();
+    turn_wait[16] = 1'b1;
+    ticks(200);
+    expect_true(mask[16:14] == '0, "no expiry while the turns wait");
+    // a turn wait neither counts nor restarts
+    turn_wait[14] = 1'b0;
+    ticks(10);
+    turn_wait[14] = 1'b1;
+    ticks(50);
+    expect_true(mask[16:14] == '0, "counting pauses again with the turn wait");
+    // engine stalled: every waiting job counts again
+    turn_wait = '0;
+    t0        = int'(cycle);
+    expired   = '{default: -1};
+    faulted   = '{default: 1'b0};
+    while ((int'(cycle) - t0) < 60) begin
+      for (int k = 0; k < 3; k++) begin
+        if (mask[14 + k] && expired[k] < 0) begin
+          expired[k]     = int'(cycle) - t0;
+          active[14 + k] = 1'b0;
+        end
+        if (fault.valid && fault.job == 5'(14 + k)) begin
+          faulted[k] = 1'b1;
+          expect_true(fault.cause == 8'd14 && !fault.quarantine && fault.detail == 64'(20 + 4 * k),
+                      $sformatf("watchdog fault of entry %0d", 14 + k));
+        end
+      end
+      tick();
+    end
+    expect_true(expired[0] == 11 && expired[1] == 25 && expired[2] == 29,
+                $sformatf("every waiting job expires at its budget (%0d, %0d, %0d)", expired[0],
+                          expired[1], expired[2]));
+    expect_true(faulted[0] && faulted[1] && faulted[2], "every waiting job retires FAULT");
+    ticks(4);
+    drain_records();
+    end_scenario();
+  endtask
+
+  // The last B response of a job never comes. Its steps are done and the
+  // command processor keeps it active, so the watchdog expires, and the
+  // drain timeout retires it FAULT with its entry quarantined while another
+  // entry starts and closes.
+  task automatic scen_b_withheld();
+    int waited;
+    int t0;
+    begin_scenario("withheld B response: watchdog, drain timeout and quarantine");
+    set_regs(2, 1000, 60);
+    start_job(20, 3, 40);
+    tick();
+    active[20]          = 1'b1;
+    busy[ExecStore][20] = 1'b1;
+    ticks(10);
+    progress[20] = 1'b1;
+    tick();
+    t0 = int'(cycle);
+    while (!mask[20] && (int'(cycle) - t0) < 100) tick();
+    expect_true(mask[20] && (int'(cycle) - t0) == 41, "watchdog expires while the B is withheld");
+    active[20] = 1'b0;
+    start_job(21, 0, 0);
+    tick();
+    active[21] = 1'b1;
+    t0         = int'(cycle);
+    wait_outcome(20, 1'b1, 200, waited);
+    expect_true(fault.valid && fault.quarantine && fault.cause == 8'd16 && fault.unit == 4'd9 &&
+                fault.detail == 64'd14, "drain timeout fault names the watchdog");
+    expect_true(!retry.valid, "no retry of a job whose writes are outstanding");
+    tick();
+    active[21] = 1'b0;
+    close_job(21, 0);
+    tick();
+    expect_true(crsp.valid && crsp.ok && crsp.job == 5'd21, "another entry closes meanwhile");
+    ticks(100);
+    expect_true(mask[20], "entry stays quarantined while the B is outstanding");
+    busy[ExecStore][20] = 1'b0;
+    ticks(2);
+    expect_true(!mask[20], "quarantine ends with the B response");
+    ticks(3);
+    expect_true(status.fault_head.cause == 8'd16 && status.fault_head.detail == 64'd14 &&
+                status.fault_head.job_tag == 32'hbeef_0014, "fault record of the withheld B");
+    drain_records();
+    end_scenario();
+  endtask
+
   // more records than the queue holds, and records raised together
   task automatic scen_overflow();
     logic found_queue_err;
@@ -1232,8 +1341,9 @@ module tb_vz_integrity;
       was_masked[j] = mask[j];
       if (m[j].st == MRun && !mask[j]) begin
         if ($urandom_range(0, 9) == 0) active[j] = ~active[j];
-        progress[j] = active[j] && ($urandom_range(0, 11) == 0);
-        refused[j]  = active[j] && ($urandom_range(0, 3) == 0);
+        progress[j]  = active[j] && ($urandom_range(0, 11) == 0);
+        refused[j]   = active[j] && ($urandom_range(0, 3) == 0);
+        turn_wait[j] = active[j] && ($urandom_range(0, 5) == 0);
         if ($urandom_range(0, 7) == 0) begin
           automatic int u = $urandom_range(0, NumExec - 1);
           busy[u][j] = ~busy[u][j];
@@ -1365,6 +1475,8 @@ module tb_vz_integrity;
     scen_retry_limit();
     scen_drain_timeout();
     scen_watchdog();
+    scen_turn_wait();
+    scen_b_withheld();
     scen_overflow();
     scen_counters();
     scen_parallel();
