@@ -9,6 +9,8 @@ module tb_vz_store;
   localparam int unsigned Ports = AxiPorts;
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned MaxBLat = 60;
+  // smallest watchdog budget of the specification at 2^13 with L = MaxBLat
+  localparam int unsigned WdogBudget = (8192 + 2048) / 16 + MaxBLat + 256;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -37,6 +39,7 @@ module tb_vz_store;
   spad_rd_req_t             spad_req;
   logic    [SpadGroups-1:0] spad_gnt;
   logic    [NumJobs-1:0]    refused;
+  logic    [NumJobs-1:0]    turn_wait;
   spad_rd_rsp_t             spad_rsp;
   axi_ax_t [Ports-1:0]      aw;
   logic    [Ports-1:0]      aw_valid;
@@ -70,6 +73,7 @@ module tb_vz_store;
     .spad_rd_gnt_i   (spad_gnt),
     .spad_rd_rsp_i   (spad_rsp),
     .xfer_refused_o  (refused),
+    .turn_wait_o     (turn_wait),
     .aw_o            (aw),
     .aw_valid_o      (aw_valid),
     .aw_ready_i      (aw_ready),
@@ -211,6 +215,20 @@ module tb_vz_store;
     if (rst_n && (refused != '0)) begin
       check(refused_group_q, "waiting job without a refused group or an offer left");
       check((refused & ~refused_busy_q) == '0, "refused job without work");
+    end
+  end
+
+  // A turn wait is reported two cycles after the wait, and only with a read
+  // grant or a W beat in that cycle or the 16 before it.
+  logic [31:0] move_hist = '0;
+
+  always @(posedge clk) begin
+    logic moved;
+    moved     = ((spad_gnt != '0) && spad_req.valid) || ((w_valid & w_ready) != '0);
+    move_hist = {move_hist[30:0], moved};
+    if (rst_n && (turn_wait != '0)) begin
+      check(move_hist[18:2] != '0, "turn wait without data moving in the 17 cycles before");
+      check((turn_wait & ~refused_busy_q) == '0, "turn wait of a job without work");
     end
   end
 
@@ -1595,6 +1613,229 @@ module tb_vz_store;
   endtask
 
   // ===========================================================================
+  // Watchdog counts of STORE steps
+  // ===========================================================================
+
+  // Count of the integrity unit's rule for the jobs of a test: a started
+  // step with limbs left counts in every cycle that is neither refused nor a
+  // turn wait, and restarts at every limb. The plain count also takes the
+  // turn waits, as the engine reported before turn waits were built.
+  bit              wd_on = 0;
+  int              wd_limbs [NumJobs];
+  int              wd_count [NumJobs];
+  int              wd_plain [NumJobs];
+  int              wd_max [NumJobs];
+  int              wd_plain_max [NumJobs];
+
+  always @(posedge clk) begin
+    if (wd_on && rst_n) begin
+      for (int j = 0; j < NumJobs; j++) begin
+        if (wd_limbs[j] == 0) continue;
+        if (unit_prog.limb.valid && (unit_prog.limb.job == JobW'(j))) begin
+          wd_count[j] = 0;
+          wd_plain[j] = 0;
+        end else if ((starts_seen[j] != 0) && (limbs_seen[j] < wd_limbs[j]) && !refused[j]) begin
+          wd_plain[j]++;
+          if (!turn_wait[j]) wd_count[j]++;
+        end
+        if (wd_count[j] > wd_max[j]) wd_max[j] = wd_count[j];
+        if (wd_plain[j] > wd_plain_max[j]) wd_plain_max[j] = wd_plain[j];
+      end
+    end
+  end
+
+  task automatic wd_clear();
+    for (int j = 0; j < NumJobs; j++) begin
+      wd_limbs[j]     = 0;
+      wd_count[j]     = 0;
+      wd_plain[j]     = 0;
+      wd_max[j]       = 0;
+      wd_plain_max[j] = 0;
+    end
+  endtask
+
+  function automatic tb_step_t rotation_step(input int k);
+    tb_step_t s;
+    s = default_step(k);
+    s.log_n    = 13;
+    s.limbs    = 3;
+    s.mem_incr = 33;
+    s.reg_incr = 32;
+    s.slots    = 4;
+    s.page     = 800 + 16 * k;
+    return s;
+  endfunction
+
+  // A beat refused by the scratchpad is reported for its job in every cycle
+  // it waits.
+  task automatic t_refused_report();
+    tb_step_t   s;
+    bit [511:0] e[longint unsigned];
+    int         seen = 0;
+    s = default_step(12);
+    s.limbs = 2;
+    s.page  = 240;
+    expect_step(s, e);
+    limbs_seen[12] = 0;
+    send_step(s);
+    while (!spad_req.valid) @(posedge clk);
+    grant_pct = 0;
+    repeat (4) @(posedge clk);
+    repeat (60) begin
+      @(posedge clk);
+      if (refused == (NumJobs'(1) << 12)) seen++;
+    end
+    check(seen == 60, $sformatf("refused beats reported in %0d of 60 cycles", seen));
+    grant_pct = 80;
+    wait_idle(12);
+    check(limbs_seen[12] == 2, "step with refused beats reports every limb");
+    compare_mem(e, "step with refused beats");
+  endtask
+
+  // Eight ready STOREs are served limb by limb in rotation. A job waiting
+  // its turn does not count while the others move data, so every count
+  // stays within the budget that one job needs alone.
+  task automatic t_turn_rotation();
+    tb_step_t s [8];
+    bit [511:0] e [8][longint unsigned];
+    int         worst = 0;
+    int         worst_plain = 0;
+    wd_clear();
+    for (int k = 0; k < 8; k++) begin
+      s[k] = rotation_step(k);
+      expect_step(s[k], e[k]);
+      limbs_seen[k]  = 0;
+      starts_seen[k] = 0;
+      wd_limbs[k]    = s[k].limbs;
+    end
+    wd_on = 1;
+    for (int k = 0; k < 8; k++) send_step(s[k]);
+    for (int k = 0; k < 8; k++) wait_idle(k);
+    wd_on = 0;
+    for (int k = 0; k < 8; k++) begin
+      check(limbs_seen[k] == 3, $sformatf("rotation: job %0d reports %0d of 3 limbs", k,
+                                          limbs_seen[k]));
+      compare_mem(e[k], $sformatf("rotation: job %0d", k));
+      if (wd_max[k] > worst) worst = wd_max[k];
+      if (wd_plain_max[k] > worst_plain) worst_plain = wd_plain_max[k];
+    end
+    $display("rotation of eight ready STOREs: longest count %0d, %0d with turn waits counted",
+             worst, worst_plain);
+    check(worst < WdogBudget, $sformatf("rotation: longest count %0d within the budget of %0d",
+                                        worst, WdogBudget));
+    check(worst_plain >= WdogBudget, $sformatf(
+          "rotation: turn waits counted would pass the budget (%0d of %0d)", worst_plain,
+          WdogBudget));
+  endtask
+
+  // W is held not ready while eight jobs have ready STOREs. Once the data
+  // stops moving, no turn wait is reported and every job's count passes the
+  // budget, as the integrity unit would fault each of them.
+  task automatic t_turn_stalled();
+    tb_step_t        s [8];
+    bit [511:0]      e [8][longint unsigned];
+    longint unsigned t0;
+    int              waits = 0;
+    int              over = 0;
+    wd_clear();
+    for (int k = 0; k < 8; k++) begin
+      s[k] = rotation_step(k);
+      s[k].page = 800 + 16 * ((k + 4) % 8);
+      expect_step(s[k], e[k]);
+      limbs_seen[k]  = 0;
+      starts_seen[k] = 0;
+      wd_limbs[k]    = s[k].limbs;
+    end
+    wd_on = 1;
+    for (int k = 0; k < 8; k++) send_step(s[k]);
+    while (limbs_seen[0] + limbs_seen[1] + limbs_seen[2] == 0) @(posedge clk);
+    w_pct = 0;
+    repeat (100) @(posedge clk);
+    t0 = cycle;
+    while (cycle - t0 < 2 * WdogBudget) begin
+      @(posedge clk);
+      if (turn_wait != '0) waits++;
+    end
+    check(waits == 0, $sformatf("stalled engine: turn waits reported in %0d cycles", waits));
+    for (int k = 0; k < 8; k++) begin
+      if (limbs_seen[k] < 3) begin
+        check(wd_count[k] >= WdogBudget, $sformatf(
+              "stalled engine: waiting job %0d counts to %0d of the budget of %0d", k,
+              wd_count[k], WdogBudget));
+        over++;
+      end
+    end
+    check(over >= 6, $sformatf("stalled engine: %0d jobs left waiting", over));
+    w_pct = 80;
+    for (int k = 0; k < 8; k++) wait_idle(k);
+    wd_on = 0;
+    for (int k = 0; k < 8; k++) begin
+      check(limbs_seen[k] == 3, $sformatf("after the stall: job %0d reports %0d of 3 limbs", k,
+                                          limbs_seen[k]));
+      compare_mem(e[k], $sformatf("after the stall: job %0d", k));
+    end
+  endtask
+
+  // The trailer B of a job's last limb never comes while other jobs store.
+  // The limb is not reported, the job stays busy and reports no turn wait,
+  // so its count runs on. After the abort the job stays busy until the
+  // response is let through.
+  task automatic t_b_never();
+    tb_step_t        sj;
+    tb_step_t        so [2];
+    bit [511:0]      eo [2][longint unsigned];
+    burst_t          bursts[$];
+    int              fl;
+    int              fc;
+    longint unsigned t0;
+    int              waits = 0;
+    wd_clear();
+    sj = rotation_step(3);
+    sj.limbs = 2;
+    model_step(sj, bursts, fl, fc);
+    for (int k = 0; k < 2; k++) begin
+      so[k] = rotation_step(5 + k);
+      expect_step(so[k], eo[k]);
+      limbs_seen[5 + k] = 0;
+    end
+    limbs_seen[3]  = 0;
+    starts_seen[3] = 0;
+    wd_limbs[3]    = sj.limbs;
+    events.delete();
+    b_hold_lo = bursts[bursts.size() - 1].addr;
+    b_hold_hi = b_hold_lo + 64;
+    b_hold    = 1;
+    wd_on     = 1;
+    send_step(sj);
+    send_step(so[0]);
+    send_step(so[1]);
+    wait_idle(5);
+    wait_idle(6);
+    t0 = cycle;
+    while (cycle - t0 < 2 * WdogBudget) begin
+      @(posedge clk);
+      if (turn_wait[3]) waits++;
+    end
+    check(limbs_seen[5] == 3 && limbs_seen[6] == 3, "other jobs complete beside a withheld B");
+    for (int k = 0; k < 2; k++) compare_mem(eo[k], $sformatf("job %0d beside a withheld B", 5 + k));
+    check(limbs_seen[3] == 1 && busy[3], "limb with a withheld B is not reported, job stays busy");
+    check(waits == 0, "no turn wait while the job waits for its B");
+    check(wd_count[3] >= WdogBudget, $sformatf("withheld B: count %0d passes the budget",
+                                               wd_count[3]));
+    abort_mask[3] <= 1'b1;
+    repeat (200) @(posedge clk);
+    check(busy[3], "aborted job stays busy while its B is outstanding");
+    check(events.size() == 0, "a withheld B raises no store event");
+    b_hold = 0;
+    wait_idle(3);
+    abort_mask[3] <= 1'b0;
+    wd_on     = 0;
+    b_hold_lo = 0;
+    b_hold_hi = 0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -1639,6 +1880,10 @@ module tb_vz_store;
     t_abort_many();
     t_reset_many();
     t_all_records();
+    t_refused_report();
+    t_turn_rotation();
+    t_turn_stalled();
+    t_b_never();
 
     // heavy backpressure and a slow scratchpad
     aw_pct    = 30;
