@@ -804,6 +804,7 @@ module tb_vz_cmd;
   ustep_t uq [NumModels][$];
   int     unit_ready_pct;
   int     store_tail [NumJobs];
+  int     store_tail_max = 10;
 
   // per entry dispatch history of the current attempt
   int next_step [NumJobs];
@@ -959,7 +960,7 @@ module tb_vz_cmd;
             uq[u][0].gap = int'($urandom_range(0, 5));
             if (uq[u][0].limbs == limbs) begin
               done_s[j][s] = 1'b1;
-              if (u == ExecStore) store_tail[j] = 1 + int'($urandom_range(0, 10));
+              if (u == ExecStore) store_tail[j] = 1 + int'($urandom_range(0, store_tail_max));
               uq[u].delete(0);
             end
           end
@@ -995,6 +996,35 @@ module tb_vz_cmd;
   logic [NumJobs-1:0] limbs_seen;
   int                 last_live  [NumJobs];
 
+  // an entry whose steps are done stays active while the store engine holds
+  // it, from the third cycle on
+  int                 tail_seen  [NumJobs];
+  int                 tail_checked = 0;
+
+  // and it is not active while no step of it runs and steps are left
+  int                 idle_seen  [NumJobs];
+  int                 idle_checked = 0;
+
+  function automatic bit step_running(input int j);
+    int n;
+    if (!desc_of.exists(tjob[j].tag)) return 1'b0;
+    n = int'(desc_of[tjob[j].tag][1][15:8]);
+    for (int s = 0; s < n; s++) begin
+      if (started_s[j][s] && !done_s[j][s]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit steps_all_done(input int j);
+    int n;
+    if (!desc_of.exists(tjob[j].tag)) return 1'b0;
+    n = int'(desc_of[tjob[j].tag][1][15:8]);
+    for (int s = 0; s < n; s++) begin
+      if (!done_s[j][s]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limbs_seen <= '0;
@@ -1010,6 +1040,26 @@ module tb_vz_cmd;
         if (tjob[j].live) last_live[j] = cycle;
         if (job_active[j]) begin
           check(cycle - last_live[j] <= 3, $sformatf("active entry %0d is live", j));
+        end
+        if (tjob[j].live && !tjob[j].aborted && !abort_mask[j] && unit_busy[ExecStore][j] &&
+            steps_all_done(j)) begin
+          tail_seen[j]++;
+        end else begin
+          tail_seen[j] = 0;
+        end
+        if (tail_seen[j] >= 3) begin
+          check(job_active[j], $sformatf("entry %0d active while its writes are outstanding", j));
+          tail_checked++;
+        end
+        if (tjob[j].live && desc_of.exists(tjob[j].tag) && !step_running(j) &&
+            !steps_all_done(j)) begin
+          idle_seen[j]++;
+        end else begin
+          idle_seen[j] = 0;
+        end
+        if (idle_seen[j] >= 3) begin
+          check(!job_active[j], $sformatf("entry %0d inactive while no step runs", j));
+          idle_checked++;
         end
       end
     end
@@ -2064,6 +2114,24 @@ module tb_vz_cmd;
     wait_idle("starvation");
   endtask
 
+  // the store engine holds every job for hundreds of cycles after its last
+  // limb, as for a B response that is late
+  task automatic test_store_tail();
+    int checked;
+    $display("-- writes outstanding after the last limb");
+    queue_setup(6, 3, 3);
+    checked        = tail_checked;
+    store_tail_max = 400;
+    submit_std(6, 32'h6A00, 6);
+    wait_done(100000, "writes outstanding");
+    store_tail_max = 10;
+    wait_idle("writes outstanding");
+    check(tail_checked - checked > 6 * 20, $sformatf(
+          "entries active through %0d cycles of outstanding writes", tail_checked - checked));
+    check(idle_checked > 100, $sformatf("entries inactive through %0d cycles without a step",
+                                        idle_checked));
+  endtask
+
   // random traffic on many queues with backpressure everywhere
   task automatic test_random();
     dwords_t w;
@@ -2212,6 +2280,7 @@ module tb_vz_cmd;
     test_desc_errors();
     test_aborts();
     test_starve();
+    test_store_tail();
     test_random();
     test_reset();
 
