@@ -220,7 +220,12 @@ module tb_vz_store;
 
   // A turn wait is reported two cycles after the wait, and only with a read
   // grant or a W beat in that cycle or the 16 before it.
+  // While a test has jobs waiting for their turn beside a single mover, a
+  // turn wait is reported exactly in the cycles with data moved in the window.
   logic [31:0] move_hist = '0;
+  bit          turn_exact = 0;
+  int          turn_moving = 0;
+  int          turn_wrong = 0;
 
   always @(posedge clk) begin
     logic moved;
@@ -229,6 +234,10 @@ module tb_vz_store;
     if (rst_n && (turn_wait != '0)) begin
       check(move_hist[18:2] != '0, "turn wait without data moving in the 17 cycles before");
       check((turn_wait & ~refused_busy_q) == '0, "turn wait of a job without work");
+    end
+    if (turn_exact) begin
+      if (move_hist[18:2] != '0) turn_moving++;
+      if ((move_hist[18:2] != '0) != (turn_wait != '0)) turn_wrong++;
     end
   end
 
@@ -1728,9 +1737,11 @@ module tb_vz_store;
           WdogBudget));
   endtask
 
-  // W is held not ready while eight jobs have ready STOREs. Once the data
-  // stops moving, no turn wait is reported and every job's count passes the
-  // budget, as the integrity unit would fault each of them.
+  // W is held not ready while eight jobs have ready STOREs. While scratchpad
+  // reads still go on, slowly, a turn wait is reported exactly in the cycles
+  // with a read grant in the 17 cycles before. Once the data stops moving,
+  // no turn wait is reported and every job's count passes the budget, as the
+  // integrity unit would fault each of them.
   task automatic t_turn_stalled();
     tb_step_t        s [8];
     bit [511:0]      e [8][longint unsigned];
@@ -1746,11 +1757,24 @@ module tb_vz_store;
       starts_seen[k] = 0;
       wd_limbs[k]    = s[k].limbs;
     end
-    wd_on = 1;
+    wd_on     = 1;
+    w_pct     = 0;
+    grant_pct = 2;
     for (int k = 0; k < 8; k++) send_step(s[k]);
-    while (limbs_seen[0] + limbs_seen[1] + limbs_seen[2] == 0) @(posedge clk);
-    w_pct = 0;
-    repeat (100) @(posedge clk);
+    repeat (40) @(posedge clk);
+    turn_moving = 0;
+    turn_wrong  = 0;
+    turn_exact  = 1;
+    repeat (300) @(posedge clk);
+    turn_exact = 0;
+    $display("reads only: %0d of 300 cycles with a grant in the window, %0d cycles wrong",
+             turn_moving, turn_wrong);
+    check(turn_moving > 100 && turn_moving < 300, $sformatf(
+          "reads only: grants in the window in %0d of 300 cycles", turn_moving));
+    check(turn_wrong == 0, $sformatf("reads only: turn waits follow the grants, %0d cycles wrong",
+                                     turn_wrong));
+    grant_pct = 80;
+    repeat (200) @(posedge clk);
     t0 = cycle;
     while (cycle - t0 < 2 * WdogBudget) begin
       @(posedge clk);
