@@ -342,3 +342,72 @@ part in the change worked cases through it.
      - ``make test-store`` (five jobs with four STOREs waiting on their
        producers, and a waiting step beside another job's ready step),
        ``make test-top`` (storeq:five_queues, storeq:behind_ntt)
+
+
+Review of the watchdog rules
+============================
+
+With several STORE steps in the store engine, a ready STORE that waited for
+its turn counted against its job's watchdog, and a job whose steps were done
+did not count while it waited for its B responses. Section 7 of the
+architecture was revised for both, and a reviewer worked the cases below
+through the revision.
+
+.. list-table:: Watchdog review findings
+   :header-rows: 1
+   :widths: 6 8 30 28 28
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-24
+     - high
+     - The store engine serves job K, whose next read beat is starved. Every
+       other job with a ready STORE is left out of its watchdog because the
+       engine serves another job, so no watchdog counts while the engine
+       makes no progress.
+     - A ready STORE waiting for its turn is left out of the count only
+       while the engine moved another job's data (a scratchpad read grant
+       or a W beat) in that cycle or the 16 before it.
+     - ``make test-store`` (eight ready STOREs of three limbs at 2^13 in
+       rotation, longest count 318 cycles against the budget of 956 and
+       1,340 with the turn waits counted; W held not ready beside eight
+       ready STOREs, where the turn waits follow the read grants exactly
+       while slow reads go on, and every waiting job counts past the budget
+       once they stop), ``make test-integrity`` (turn waits neither count nor
+       restart the watchdog, and three waiting jobs expire at their own
+       budgets once the turn waits fall), ``make test-top``
+       (store:sixteen_ready_2e16, sixteen queues each with a ready STORE of
+       several limbs at 2^16 at the default budget, every job OK at the first
+       attempt; store:w_stalled_wdog, the same with W held not ready longer
+       than the budget, every waiting job faulting WATCHDOG)
+   * - DR-25
+     - high
+     - Job J's last write never receives a B response. All its steps are
+       done, so nothing runs and the watchdog does not count, and J never
+       completes or faults while its queue waits.
+     - A job whose steps are done keeps its watchdog counting while it waits
+       for its B responses, and expiry takes the existing abort, drain
+       timeout and quarantine path. A STORE step already runs until its last
+       B, and the command processor now also keeps a job active after its
+       last step while the store engine holds it.
+     - ``make test-cmd`` (the store engine holds six jobs for up to 400
+       cycles after their last limb, and each stays active until it is
+       released), ``make test-store`` (the trailer B of a job's last limb
+       never comes: no limb report and no turn wait, the job stays busy after
+       its abort, and two other jobs complete), ``make test-integrity`` (a
+       withheld B ends in WATCHDOG, then DRAIN_TIMEOUT with the watchdog
+       cause and quarantine until the response, while another entry closes),
+       ``make test-top`` (errors:b_withheld; store:b_withheld, where the HBM
+       stand-in withholds one B response and that job retires FAULT with its
+       entry quarantined while the other queues go on)
+   * - DR-26
+     - low
+     - A hung LOAD beside a long waiting STORE pauses the watchdog only
+       until the other step stops.
+     - None. The pause is bounded, so the hung LOAD still expires the
+       watchdog.
+     - ``make test-integrity`` (a turn wait neither counts nor restarts the
+       count, and counting resumes when it falls)

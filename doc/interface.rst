@@ -1626,8 +1626,17 @@ producer's next limb, so time spent queued behind other jobs does not count. A
 cycle in which a transfer beat of the job waits for the scratchpad does not
 count either: a beat presented and refused lost that cycle to another tenant's
 compute request or to another job's beat, and a beat held in the engine's
-buffers and not yet presented waits behind other jobs' beats. Reaching the
-budget (WDOG_BUDGET or WDOG_DEFAULT) is an uncorrected error (cause WATCHDOG).
+buffers and not yet presented waits behind other jobs' beats. Nor does a
+cycle in which a STORE step of the job has its next limb ready and waits for
+its turn in the store engine while the engine moves another job's data. The
+engine moves another job's data when a scratchpad read grant or a W beat of
+another job falls in that cycle or in the 16 cycles before it, so every
+waiting job counts again when the store engine makes no progress. A job whose
+steps have all finished keeps counting while the store engine still holds it
+for the B responses of its writes. A response that never comes therefore
+expires the watchdog, and the drain timeout then retires the job FAULT with
+its entry quarantined. Reaching the budget (WDOG_BUDGET or WDOG_DEFAULT) is an
+uncorrected error (cause WATCHDOG).
 
 Fault records
 -------------
@@ -1961,7 +1970,10 @@ forms is the larger row, which also covers the read side alone.
 
 Other jobs whose transfers share the yielded beats add nothing to the count,
 because a beat of the job waits in a group or in the engine's buffers while
-theirs are granted.
+theirs are granted. Other jobs' ready STORE steps add nothing either, because
+a STORE step that waits for its turn is left out of the count while the store
+engine moves their data. The budget therefore does not grow with the number
+of jobs storing at once.
 
 Compute read data returns in ``spad_rd_rsp_t`` exactly ``SpadRdLatency`` (3)
 cycles after the grant, per bank, with ``poison`` set on a double error.
@@ -2003,9 +2015,17 @@ out of the count but not their number.
        was not granted, or a port offered a beat of entry j to a group that
        took another port's beat or none
 
+The store engine also drives ``turn_wait[j]``. It is set two cycles after a
+cycle in which a STORE step of entry j had its next limb ready and waited for
+its turn while the engine moved another job's data, as section `Abort, fence
+and retry`_ defines it. Completion record beats are not taken as another
+job's data. The integrity unit does not count a cycle in which
+``turn_wait[j]`` is set against the watchdog of entry j.
+
 The command processor pulses ``job_start_t`` when an attempt starts (entry,
 attempt, queue, ring index, tag, watchdog budget), drives ``job_active[j]``
-while a step of the entry has started and not finished, and pulses
+while a step of the entry has started and not finished, or while every step
+has finished and the store engine's ``busy[j]`` is high, and pulses
 ``job_progress[j]`` on every limb finished. When every step has finished and
 the store engine's ``busy[j]`` is low, it sends ``close_req_t``; the integrity
 unit answers ``close_rsp_t`` in the next cycle, with ``ok`` only if no

@@ -439,4 +439,5 @@ otherwise.
      - Because a STORE step runs until its last B, the watchdog counts while
        a job waits for a withheld B, so such a job ends as FAULT through the
        watchdog, the abort and the drain timeout, as the models' proposed
-       fix does.
+       fix does. A job whose steps are all done also stays active for the
+       watchdog while the store engine still holds it.
