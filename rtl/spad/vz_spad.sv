@@ -8,8 +8,8 @@ module vz_spad
   parameter vz_cfg_t     Cfg           = VzDefaultCfg,
   parameter int unsigned NumRdCompute  = 1,
   parameter int unsigned NumWrCompute  = 1,
-  // longest wait of a transfer beat beside full-side forms and the NTT
-  parameter int unsigned XferWaitBound = SpadYieldAfter + SpadYieldTurns
+  // longest wait of a presented transfer beat, seven lost cycles and a rest
+  parameter int unsigned XferWaitBound = SpadYieldAfter + 1
 ) (
   input logic     clk_i,
   input logic     rst_ni,
@@ -424,27 +424,11 @@ module vz_spad
   a_xfer_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_row_bad == '0);
 
-  // The wait bound depends on how long the compute clients hold a group, so
-  // it is checked here, where their number and kind are known. Requests that
-  // do not fill their side are never held back for a transfer, so a grant of
-  // one on the beat's group restarts the count.
-  int unsigned           xfer_rd_wait_q[SpadGroups];
-  int unsigned           xfer_wr_wait_q[SpadGroups];
-  logic [SpadGroups-1:0] rd_partial;
-  logic [SpadGroups-1:0] wr_partial;
-
-  always_comb begin
-    rd_partial = '0;
-    wr_partial = '0;
-    for (int g = 0; g < SpadGroups; g++) begin
-      for (int c = 0; c < NumRdCompute; c++) begin
-        rd_partial[g] |= rd_gnt[c] && (rd_en[c] != '1) && (rd_en[c][g*BeatWords+:BeatWords] != '0);
-      end
-      for (int c = 0; c < NumWrSrc; c++) begin
-        wr_partial[g] |= wr_gnt[c] && (wr_en[c] != '1) && (wr_en[c][g*BeatWords+:BeatWords] != '0);
-      end
-    end
-  end
+  // Presented beats count their unblocked cycles without a grant. Every
+  // request on an aged group is held back while the side is yielded, so the
+  // count never restarts before the grant.
+  int unsigned xfer_rd_wait_q[SpadGroups];
+  int unsigned xfer_wr_wait_q[SpadGroups];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,14 +436,12 @@ module vz_spad
       xfer_wr_wait_q <= '{default: 0};
     end else begin
       for (int g = 0; g < SpadGroups; g++) begin
-        if (!xfer_rd_req_i.valid || !xfer_rd_req_i.en[g*BeatWords] || xfer_rd_gnt[g] ||
-            rd_partial[g]) begin
+        if (!xfer_rd_req_i.valid || !xfer_rd_req_i.en[g*BeatWords] || xfer_rd_gnt[g]) begin
           xfer_rd_wait_q[g] <= 0;
         end else if (clear_done_q && !scrub_rd_force) begin
           xfer_rd_wait_q[g] <= xfer_rd_wait_q[g] + 1;
         end
-        if (!xfer_wr_req_i.valid || !xfer_wr_req_i.en[g*BeatWords] || xfer_wr_gnt[g] ||
-            wr_partial[g]) begin
+        if (!xfer_wr_req_i.valid || !xfer_wr_req_i.en[g*BeatWords] || xfer_wr_gnt[g]) begin
           xfer_wr_wait_q[g] <= 0;
         end else if (clear_done_q) begin
           xfer_wr_wait_q[g] <= xfer_wr_wait_q[g] + 1;

@@ -54,17 +54,16 @@ module vz_spad_side
   end
 
   // ===========================================================================
-  // Full-side yield
+  // Yield to transfer beats
   // ===========================================================================
 
-  // Only requests that fill the side are held back. A yield opens when a beat
-  // has lost SpadYieldAfter unblocked cycles in a row. It closes once the
-  // transfer client has taken SpadYieldBeats beats and no aged beat waits, has
-  // no beat left, or has had SpadYieldTurns cycles. An aged beat still waiting
-  // lost every yielded cycle to a request that does not fill the side, so the
-  // yield holds on for it up to the turn limit. One unyielded cycle follows
-  // every yield that ran out, so a form that fills the side is never held back
-  // for more than SpadYieldTurns cycles in a row.
+  // A yield opens when a beat has lost SpadYieldAfter unblocked cycles in a
+  // row. It holds back every request that fills the side and every other
+  // request that uses an aged group, so each aged beat is granted in the
+  // first yielded cycle. It closes once the transfer client has taken
+  // SpadYieldBeats beats, has no beat left, or has had SpadYieldTurns cycles.
+  // One unyielded cycle follows every yield that closed while beats remained,
+  // so no request is held back for more than SpadYieldTurns cycles in a row.
   logic [SpadGroups-1:0][LostW-1:0] lost_q;
   logic [SpadGroups-1:0]            aged;
   logic                             open_q;
@@ -81,7 +80,7 @@ module vz_spad_side
     end
     yielded = !block_i && !rest_q && presentable && (open_q || (aged != '0));
     for (int c = 0; c < NumClients; c++) begin
-      yield[c]     = yielded && valid_i[c] && full[c];
+      yield[c]     = yielded && valid_i[c] && (full[c] || ((used[c] & aged) != '0));
       arb_valid[c] = valid_i[c] && !yield[c];
     end
   end
@@ -140,10 +139,8 @@ module vz_spad_side
   logic [ TurnW-1:0] turns_d;
   logic              open_d;
   logic              rest_d;
-  logic              aged_left;
 
   always_comb begin
-    aged_left = ((aged & ~xfer_gnt_o) != '0);
     share_d   = open_q ? share_q : '0;
     turns_d   = open_q ? turns_q : '0;
     open_d    = open_q;
@@ -151,8 +148,7 @@ module vz_spad_side
     if (yielded) begin
       share_d = share_d + ShareW'($countones(xfer_gnt_o));
       turns_d = turns_d + 1'b1;
-      open_d  = ((share_d < ShareW'(SpadYieldBeats)) || aged_left) &&
-                (turns_d < TurnW'(SpadYieldTurns));
+      open_d  = (share_d < ShareW'(SpadYieldBeats)) && (turns_d < TurnW'(SpadYieldTurns));
       rest_d  = !open_d;
     end else if (!block_i) begin
       open_d = 1'b0;
@@ -208,9 +204,11 @@ module vz_spad_side
     assert property (@(posedge clk_i) disable iff (!rst_ni) xfer_gnt_o[g] |-> !taken[g]);
   end
 
-  // a yielded cycle grants no request that fills the side
+  // a yielded cycle grants no request that fills the side, and every aged beat
   a_yield_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) yielded |-> (gnt_o & full) == '0);
+  a_yield_aged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) yielded |-> (aged & ~xfer_gnt_o) == '0);
   a_yield_turns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_q |-> turns_q < TurnW'(SpadYieldTurns));
   a_yield_rest :
@@ -249,13 +247,14 @@ module vz_spad_side
     end
   end
 
-  // an ungranted request lost to a compute grant or, filling the side, yielded
+  // an ungranted request lost to a compute grant or was held back for a beat
   for (genvar c = 0; c < NumClients; c++) begin : g_assert_client
     a_lost_or_yield :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i[c] && !block_i && !gnt_o[c] |-> overlapped[c] || yield[c]);
-    a_partial_kept :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) yield[c] |-> full[c]);
+    a_partial_aged :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      yield[c] && !full[c] |-> (used[c] & aged) != '0);
     a_cmp_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_wait_q[c] < NumClients + 2);
   end

@@ -29,7 +29,7 @@ module vz_top
   localparam int unsigned SpadVmu       = 1;
   localparam int unsigned SpadAut       = 2;
   localparam int unsigned SpadBcu       = 3;
-  localparam int unsigned XferWaitBound = SpadYieldAfter + SpadYieldTurns;
+  localparam int unsigned XferWaitBound = SpadYieldAfter + 1;
   localparam logic [NumExec-1:0] UnitPresent = NumExec'((1 << ExecLoad) | (1 << ExecStore) |
                                                         (1 << ExecNtt) | (1 << ExecVmu) |
                                                         (1 << ExecAut) | (1 << ExecBcu));
