@@ -32,12 +32,60 @@ module vz_store_rdsched
   localparam int unsigned PortW = $clog2(AxiPorts);
 
   // ===========================================================================
+  // Offer age
+  // ===========================================================================
+
+  // older_q[g][p][q] is set while the offer of port p in group g came before
+  // that of port q. An offer that stays untaken keeps its age, so a port
+  // waiting in a group is served before ports that offered there later.
+  logic [SpadGroups-1:0][AxiPorts-1:0][AxiPorts-1:0] older_q;
+  logic [SpadGroups-1:0][AxiPorts-1:0]               stay;
+  logic [  AxiPorts-1:0][SpadGroups-1:0]             eldest;
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      for (int p = 0; p < AxiPorts; p++) begin
+        eldest[p][g] = rd_valid_i[p][g];
+        for (int q = 0; q < AxiPorts; q++) begin
+          if (rd_valid_i[q][g] && older_q[g][q][p]) begin
+            eldest[p][g] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // offers not taken this cycle
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      for (int p = 0; p < AxiPorts; p++) begin
+        stay[g][p] = rd_valid_i[p][g] && !rd_take_o[p][g];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        for (int p = 0; p < AxiPorts; p++) begin
+          for (int q = 0; q < AxiPorts; q++) begin
+            older_q[g][p][q] <= (p != q) && stay[g][p] && (!stay[g][q] || older_q[g][p][q]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Beat per group
   // ===========================================================================
 
   // Every group presents one beat from a register. A group whose beat is
-  // granted, or that has none, takes the next offer at once, in rotating
-  // port order, so the grant only gates the refill.
+  // granted, or that has none, takes the oldest offer at once, so the grant
+  // only gates the refill. Offers that came in the same cycle are taken in
+  // rotating port order.
   logic      [SpadGroups-1:0]                slot_valid_q;
   st_rdtag_t [SpadGroups-1:0]                slot_tag_q;
   logic      [SpadGroups-1:0][SpadRowW-1:0]  slot_row_q;
@@ -55,7 +103,7 @@ module vz_store_rdsched
       pick[g]     = rr_q[g];
       for (int i = AxiPorts - 1; i >= 0; i--) begin
         p = rr_q[g] + PortW'(i);
-        if (rd_valid_i[p][g]) begin
+        if (eldest[p][g]) begin
           pick_any[g] = 1'b1;
           pick[g]     = p;
         end
@@ -208,6 +256,33 @@ module vz_store_rdsched
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
+  // cycles each offer has waited, kept apart from the age matrix
+  int unsigned offer_age_q[SpadGroups][AxiPorts];
+  int unsigned age_max    [SpadGroups];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_age_q <= '{default: '{default: 0}};
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        for (int p = 0; p < AxiPorts; p++) begin
+          offer_age_q[g][p] <= stay[g][p] ? offer_age_q[g][p] + 1 : 0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      age_max[g] = 0;
+      for (int p = 0; p < AxiPorts; p++) begin
+        if (rd_valid_i[p][g] && offer_age_q[g][p] > age_max[g]) begin
+          age_max[g] = offer_age_q[g][p];
+        end
+      end
+    end
+  end
+
   a_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({rd_valid_i, spad_rd_gnt_i, spad_rd_rsp_i.valid}));
 
@@ -224,6 +299,16 @@ module vz_store_rdsched
     a_slot_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_valid_q[g] && !spad_rd_gnt_i[g] |=>
         slot_valid_q[g] && $stable(slot_tag_q[g]) && $stable(slot_row_q[g]));
+
+    for (genvar p = 0; p < AxiPorts; p++) begin : g_port_check
+      a_take_oldest: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rd_take_o[p][g] |-> offer_age_q[g][p] == age_max[g]);
+
+      for (genvar q = p + 1; q < AxiPorts; q++) begin : g_pair_check
+        a_age_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(older_q[g][p][q] && older_q[g][q][p]));
+      end
+    end
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -215,14 +215,52 @@ module tb_vz_store;
   end
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its reads
-  // take the even groups and the odd groups in alternate cycles.
+  // take the even groups and the odd groups in alternate cycles. A held group
+  // is refused in 12 of every 16 cycles.
+  int held_group = -1;
+
   always_comb begin
     for (int g = 0; g < SpadGroups; g++) begin
       spad_gnt[g] = spad_req.valid && spad_req.en[g*BeatWords] && grant_roll[g] &&
-                    !(ntt_beside && (g % 2 == int'(cycle % 2)));
+                    !(ntt_beside && (g % 2 == int'(cycle % 2))) &&
+                    !(g == held_group && cycle % 16 < 12);
     end
     for (int bk = 0; bk < NumBanks; bk++) begin
       gnt_banks[bk] = spad_gnt[bk/BeatWords];
+    end
+  end
+
+  // Ages of the port offers, kept from the offer valids and takes. A group
+  // must take the offer that has waited longest in it.
+  int unsigned offer_age [Ports][SpadGroups];
+  int unsigned order_seen = 0;
+  int unsigned order_bad = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (offer_age[p, g]) offer_age[p][g] = 0;
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        for (int p = 0; p < Ports; p++) begin
+          if (dut.rd_take[p][g]) begin
+            for (int o = 0; o < Ports; o++) begin
+              if (o != p && dut.rd_valid[o][g]) begin
+                order_seen++;
+                if (offer_age[o][g] > offer_age[p][g]) begin
+                  order_bad++;
+                  $display("%0d: group %0d took port %0d after %0d cycles, port %0d waited %0d",
+                           cycle, g, p, offer_age[p][g], o, offer_age[o][g]);
+                end
+              end
+            end
+          end
+        end
+      end
+      for (int g = 0; g < SpadGroups; g++) begin
+        for (int p = 0; p < Ports; p++) begin
+          offer_age[p][g] = (dut.rd_valid[p][g] && !dut.rd_take[p][g]) ? offer_age[p][g] + 1 : 0;
+        end
+      end
     end
   end
 
@@ -1345,6 +1383,36 @@ module tb_vz_store;
     end
   endtask
 
+  // Four jobs store at once while one group is held back for most cycles,
+  // so every port offers a beat in it. Each group takes its oldest offer.
+  task automatic t_oldest_first();
+    tb_step_t    s [4];
+    bit [511:0]  e [4][longint unsigned];
+    int unsigned seen;
+    int unsigned bad;
+    for (int k = 0; k < 4; k++) begin
+      s[k] = default_step(2 + k);
+      s[k].limbs = 2;
+      s[k].page  = 340 + 8 * k;
+      expect_step(s[k], e[k]);
+      limbs_seen[2 + k] = 0;
+    end
+    held_group = 5;
+    seen       = order_seen;
+    bad        = order_bad;
+    for (int k = 0; k < 4; k++) send_step(s[k]);
+    for (int k = 0; k < 4; k++) begin
+      wait_idle(2 + k);
+      check(limbs_seen[2 + k] == 2, $sformatf("oldest first: job %0d completes", 2 + k));
+      compare_mem(e[k], $sformatf("oldest first: job %0d", 2 + k));
+    end
+    held_group = -1;
+    $display("oldest first: %0d takes beside another port's offer", order_seen - seen);
+    check(order_seen - seen > 100, "oldest first: ports offer in one group together");
+    check(order_bad == bad, $sformatf("oldest first: %0d offers taken before an older one",
+                                      order_bad - bad));
+  endtask
+
   // two steps of one job run at once; a third waits for room
   task automatic t_two_steps();
     tb_step_t   s [3];
@@ -1634,6 +1702,7 @@ module tb_vz_store;
     b_lat     = MaxBLat;
     t_wait_beside();
     t_five_jobs();
+    t_oldest_first();
     t_two_steps();
     t_retry_fence();
     t_abort_many();
@@ -1655,6 +1724,8 @@ module tb_vz_store;
 
     repeat (20) @(posedge clk);
     check(busy == '0, "idle at the end");
+    check(order_bad == 0, $sformatf("%0d offers taken before an older offer of their group",
+                                    order_bad));
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "store unit test failed");
     $finish;
