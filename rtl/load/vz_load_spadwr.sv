@@ -31,6 +31,7 @@ module vz_load_spadwr
   localparam int unsigned DescClass = NumGroups;
   localparam int unsigned PortTakes = 2;
   localparam int unsigned BeatShift = $clog2(BeatWords);
+  localparam int unsigned AgeW      = 6;
   // verilog_format: on
 
   typedef struct packed {
@@ -127,11 +128,63 @@ module vz_load_spadwr
   end
 
   // ===========================================================================
+  // Longest-waiting heads
+  // ===========================================================================
+
+  // Every skid entry counts the cycles since its beat came, saturating. A
+  // class takes its beat from the port whose head has waited longest, and
+  // ports whose heads tie are left to the rotation below. A beat that waits
+  // in a group is therefore never passed by later beats of other ports.
+  logic [AxiPorts-1:0][SkidDepth-1:0][AgeW-1:0] age_q;
+  logic [AxiPorts-1:0][NumClass-1:0][AgeW-1:0]  head_age;
+  logic [AxiPorts-1:0][NumClass-1:0]            first;
+
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      for (int unsigned c = 0; c < NumClass; c++) begin
+        head_age[p][c] = '0;
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          head_age[p][c] = head_age[p][c] | ({AgeW{head[p][c][e]}} & age_q[p][e]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      for (int unsigned c = 0; c < NumClass; c++) begin
+        first[p][c] = has_head[p][c];
+        for (int unsigned o = 0; o < AxiPorts; o++) begin
+          if (has_head[o][c] && (head_age[o][c] > head_age[p][c])) begin
+            first[p][c] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        for (int unsigned e = 0; e < SkidDepth; e++) begin
+          if (!skid_valid_i[p][e] || skid_take_o[p][e]) begin
+            age_q[p][e] <= '0;
+          end else if (age_q[p][e] != '1) begin
+            age_q[p][e] <= age_q[p][e] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Beat choice
   // ===========================================================================
 
-  // The ports are visited in rotating order. Each takes its oldest beat for a
-  // class still open, then its oldest beat for another open class, so every
+  // The ports are visited in rotating order. Each takes its oldest beat for an
+  // open class that it heads, then its oldest beat for another, so every
   // group and the descriptor port get at most one beat per cycle. A port's
   // two takes are the open heads with no older open head and with exactly
   // one, and only the open classes pass from port to port. The chain is
@@ -160,7 +213,7 @@ module vz_load_spadwr
       open = {1'b1, want};
       for (int unsigned i = 0; i < AxiPorts; i++) begin
         p     = (s + i) % AxiPorts;
-        ready = has_head[p] & open;
+        ready = first[p] & open;
         for (int unsigned c = 0; c < NumClass; c++) begin
           for (int unsigned d = 0; d < NumClass; d++) begin
             ahead[d] = ready[d] && head_older[p][d][c];
@@ -357,6 +410,17 @@ module vz_load_spadwr
 
   a_take_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (skid_take_o & ~skid_valid_i) == '0);
+
+  // a class takes a head that no other port's head of that class outwaited
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_checks
+    for (genvar o = 0; o < AxiPorts; o++) begin : gen_other
+      for (genvar c = 0; c < NumClass; c++) begin : gen_class
+        a_take_longest: assert property (@(posedge clk_i) disable iff (!rst_ni)
+          (pick_class[p][0][c] || pick_class[p][1][c]) && has_head[o][c] |->
+            head_age[p][c] >= head_age[o][c]);
+      end
+    end
+  end
 
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group_checks
     a_push_room: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -770,12 +770,68 @@ module tb_vz_load;
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its writes
   // take one half of the banks (groups 0-3 or 4-7) in the order 0, 1, 1, 0.
+  // A held group is refused in 12 of every 16 cycles.
+  int held_group;
+
   assign ntt_half = cycle[0] ^ cycle[1];
 
   always_comb begin
     for (int g = 0; g < SpadGroups; g++) begin
       spad_gnt[g] = spad_req.valid && spad_req.en[g*BeatWords] && gnt_roll[g] &&
-                    !(ntt_beside && (g / 4 == int'(ntt_half)));
+                    !(ntt_beside && (g / 4 == int'(ntt_half))) &&
+                    !(g == held_group && cycle % 16 < 12);
+    end
+  end
+
+  // Ages of the skid entries, kept from the skid valids and takes. A beat
+  // taken into its group, or to the descriptor port, must not have waited
+  // less than another buffered beat of the same class on any port. Ages
+  // saturate where the write client's do.
+  localparam int unsigned AgeCap = 63;
+
+  int unsigned skid_age [AxiPorts][vz_load_pkg::SkidDepth];
+  int unsigned order_seen;
+  int unsigned order_bad;
+
+  function automatic int unsigned skid_class(input int unsigned p, input int unsigned e);
+    return dut.skid_beat[p][e].desc ? SpadGroups : int'(dut.skid_beat[p][e].group);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (skid_age[p, e]) skid_age[p][e] = 0;
+    end else begin
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        for (int unsigned e = 0; e < vz_load_pkg::SkidDepth; e++) begin
+          if (dut.skid_take[p][e]) begin
+            bit contested;
+            bit bad;
+            contested = 1'b0;
+            bad       = 1'b0;
+            for (int unsigned o = 0; o < AxiPorts; o++) begin
+              for (int unsigned f = 0; f < vz_load_pkg::SkidDepth; f++) begin
+                if ((o != p || f != e) && dut.skid_valid[o][f] &&
+                    skid_class(o, f) == skid_class(p, e)) begin
+                  contested |= (o != p);
+                  bad |= (skid_age[o][f] > AgeCap ? AgeCap : skid_age[o][f]) >
+                         (skid_age[p][e] > AgeCap ? AgeCap : skid_age[p][e]);
+                end
+              end
+            end
+            order_seen += contested;
+            if (bad) begin
+              order_bad++;
+              $display("%0d: port %0d skid entry %0d of class %0d taken after %0d cycles, an older beat waits",
+                       cycle, p, e, skid_class(p, e), skid_age[p][e]);
+            end
+          end
+        end
+      end
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        for (int unsigned e = 0; e < vz_load_pkg::SkidDepth; e++) begin
+          skid_age[p][e] = (dut.skid_valid[p][e] && !dut.skid_take[p][e]) ? skid_age[p][e] + 1 : 0;
+        end
+      end
     end
   end
 
@@ -1847,6 +1903,37 @@ module tb_vz_load;
     r_in_order = 1'b0;
   endtask
 
+  // Four loads at once with one group held back for most cycles, so beats
+  // for it pile up on every port. Each is taken into the group only after
+  // every beat that has waited longer.
+  task automatic t_oldest_first;
+    LoadCase     c [4];
+    int unsigned contested;
+    int unsigned bad;
+    c[0] = new("oldest first a", 6, 12, 4, 16, 4);
+    c[1] = new("oldest first b", 7, 13, 2, 21, 2);
+    c[2] = new("oldest first c", 8, 12, 4, 27, 4);
+    c[3] = new("oldest first d", 9, 12, 4, 31, 4);
+    c[1].granule  = 1'b1;
+    c[1].mem_incr = 1;
+    c[1].reg_incr = 1;
+    for (int i = 0; i < 4; i++) build_case(c[i]);
+    traffic(100, 100, 100, 20, 60);
+    held_group = 2;
+    contested  = order_seen;
+    bad        = order_bad;
+    for (int i = 0; i < 4; i++) send_case(c[i]);
+    for (int i = 0; i < 4; i++) wait_done(c[i], 40000);
+    contested = order_seen - contested;
+    $display("measured: oldest first, %0d takes with a beat of the same group on another port",
+             contested);
+    check(contested > 100, "oldest first: beats of one group wait on several ports");
+    check(order_bad == bad, $sformatf("oldest first: %0d beats taken before an older one",
+                                      order_bad - bad));
+    held_group = -1;
+    traffic(70, 85, 75, 10, 120);
+  endtask
+
   // ===========================================================================
   // Key stream and constant block tests
   // ===========================================================================
@@ -2161,6 +2248,9 @@ module tb_vz_load;
     auto_abort    = 1'b1;
     r_in_order    = 1'b0;
     ntt_beside    = 1'b0;
+    held_group    = -1;
+    order_bad     = 0;
+    order_seen    = 0;
     // a falling edge before the first clock edge resets every flop
     rst_n         = 1'b1;
     #0.5 rst_n    = 1'b0;
@@ -2205,6 +2295,7 @@ module tb_vz_load;
     t_reset();
     t_throughput();
     t_beside_ntt();
+    t_oldest_first();
     t_key_ring();
     t_key_limbs();
     t_key_range();
@@ -2220,6 +2311,8 @@ module tb_vz_load;
     check(stray_reports == 0, $sformatf("%0d reports of unknown or aborted steps", stray_reports));
     check(stray_const == 0, $sformatf("%0d constant beats of unknown or aborted blocks",
                                       stray_const));
+    check(order_bad == 0, $sformatf("%0d beats taken before an older beat of their group",
+                                    order_bad));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "test failed");
