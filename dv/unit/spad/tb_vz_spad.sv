@@ -8,9 +8,8 @@ module tb_vz_spad;
   localparam vz_cfg_t Cfg = VzSimCfg;
   localparam int unsigned NumRd = 3;
   localparam int unsigned NumWr = 3;
-  // random compute traffic may hold a group for long; the directed phases
-  // check the stated bounds
-  localparam int unsigned TbXferBound = 256;
+  // seven lost cycles and one rest cycle after a yield, beside any requests
+  localparam int XferBound = int'(SpadYieldAfter) + 1;
   localparam int Groups = int'(SpadGroups);
   localparam int Rows = int'(Cfg.SpadRows);
   localparam int Pages = Rows / int'(PageRows);
@@ -54,7 +53,7 @@ module tb_vz_spad;
     .Cfg          (Cfg),
     .NumRdCompute (NumRd),
     .NumWrCompute (NumWr),
-    .XferWaitBound(TbXferBound)
+    .XferWaitBound(XferBound)
   ) u_spad (
     .clk_i        (clk),
     .rst_ni       (rst_n),
@@ -408,6 +407,7 @@ module tb_vz_spad;
     TrafficSweep,
     TrafficRate,
     TrafficShaped,
+    TrafficPartial,
     TrafficHold,
     TrafficHalt
   } traffic_e;
@@ -415,13 +415,17 @@ module tb_vz_spad;
   traffic_e traffic;
   bit       rd_on       [NumRd];
   bit       wr_on       [NumWr];
-  // transfer clients: one held beat per group, a new one with xfer_pct
+  // transfer clients: one held beat per group of xfer_mask, a new one with
+  // xfer_pct
   bit       xr_on;
   bit       xw_on;
   int       xfer_pct;
+  logic [SpadGroups-1:0] xfer_mask;
   // shaped compute traffic: the NTT's patterns on client 0, full sides on 1
   bit       ntt_on;
   bit       full_on;
+  // partial compute traffic: clients 0 and 1 both keep using part_group
+  int       part_group;
   int       ntt_rd_k;
   int       ntt_wr_k;
   // directed scrub race: client 2 reads until hold_until, a write at dir_cycle
@@ -519,6 +523,22 @@ module tb_vz_spad;
     return rd_from_words(5, rels);
   endfunction
 
+  // both groups' banks of part_group and of one other group
+  function automatic spad_rd_req_t part_rd(input int c);
+    spad_rd_req_t r;
+    int           other;
+    r       = '0;
+    r.valid = 1'b1;
+    other   = (part_group + 1 + 3 * c + $urandom_range(0, 2)) % Groups;
+    for (int w = 0; w < BeatWords; w++) begin
+      r.en[part_group*BeatWords+w]  = 1'b1;
+      r.row[part_group*BeatWords+w] = SpadRowW'(xfer_row());
+      r.en[other*BeatWords+w]       = 1'b1;
+      r.row[other*BeatWords+w]      = SpadRowW'(xfer_row());
+    end
+    return r;
+  endfunction
+
   // the NTT's read of four 16-word groups and its write of 64 words, 2^16
   function automatic spad_rd_req_t ntt_rd(input int k);
     return rd_from_words(8, pattern(PatQuarter, 16, 0, k % pattern_count(PatQuarter, 16, 0), 0));
@@ -553,6 +573,16 @@ module tb_vz_spad;
   int               max_xw_wait;
   int               xr_beats;
   int               xw_beats;
+  int               xr_group_beats [Groups];
+  int               xw_group_beats [Groups];
+  // runs of cycles in which the full-side client 1 is held back, with the
+  // beats granted in each
+  int               rd_run;
+  int               rd_run_beats;
+  int               wr_run;
+  int               wr_run_beats;
+  int               run_len        [$];
+  int               run_beats      [$];
 
   function automatic int xfer_row();
     return row_lo + $urandom_range(0, row_span - 1);
@@ -562,11 +592,11 @@ module tb_vz_spad;
     xr_req = '0;
     xw_req = '0;
     for (int g = 0; g < Groups; g++) begin
-      if (!xr_active[g] && xr_on && $urandom_range(0, 99) < xfer_pct) begin
+      if (!xr_active[g] && xr_on && xfer_mask[g] && $urandom_range(0, 99) < xfer_pct) begin
         xr_active[g] = 1'b1;
         xr_row[g]    = xfer_row();
       end
-      if (!xw_active[g] && xw_on && $urandom_range(0, 99) < xfer_pct) begin
+      if (!xw_active[g] && xw_on && xfer_mask[g] && $urandom_range(0, 99) < xfer_pct) begin
         xw_active[g] = 1'b1;
         xw_row[g]    = xfer_row();
         for (int w = 0; w < BeatWords; w++) begin
@@ -648,6 +678,7 @@ module tb_vz_spad;
         xr_pend.push_back(p);
         xr_active[g] = 1'b0;
         xr_beats++;
+        xr_group_beats[g]++;
       end
       if (xw_gnt[g]) begin
         for (int w = 0; w < BeatWords; w++) begin
@@ -655,6 +686,33 @@ module tb_vz_spad;
         end
         xw_active[g] = 1'b0;
         xw_beats++;
+        xw_group_beats[g]++;
+      end
+    end
+
+    // held runs of client 1 while it is the only compute client
+    if (traffic == TrafficShaped && full_on && !ntt_on) begin
+      if (rd_req[1].valid && !rd_block) begin
+        if (!rd_gnt[1]) begin
+          rd_run++;
+          rd_run_beats += $countones(xr_gnt);
+        end else if (rd_run > 0) begin
+          run_len.push_back(rd_run);
+          run_beats.push_back(rd_run_beats);
+          rd_run       = 0;
+          rd_run_beats = 0;
+        end
+      end
+      if (wr_req[1].valid && !wr_block) begin
+        if (!wr_gnt[1]) begin
+          wr_run++;
+          wr_run_beats += $countones(xw_gnt);
+        end else if (wr_run > 0) begin
+          run_len.push_back(wr_run);
+          run_beats.push_back(wr_run_beats);
+          wr_run       = 0;
+          wr_run_beats = 0;
+        end
       end
     end
   endfunction
@@ -718,6 +776,7 @@ module tb_vz_spad;
       TrafficSweep:   return (c == 0) && (sweep_row < Rows);
       TrafficRate:    return rd_on[c];
       TrafficShaped:  return (c == 0 && ntt_on) || (c == 1 && full_on);
+      TrafficPartial: return c < 2;
       TrafficHold:    return (c == 2) && (cyc < hold_until);
       default:        return 1'b0;
     endcase
@@ -728,6 +787,7 @@ module tb_vz_spad;
       TrafficFullRow: return full_row_rd();
       TrafficRate:    return rate_rd(c);
       TrafficShaped:  return (c == 0) ? ntt_rd(ntt_rd_k) : full_row_rd();
+      TrafficPartial: return part_rd(c);
       TrafficHold: begin
         spad_rd_req_t r;
         r       = '0;
@@ -831,6 +891,9 @@ module tb_vz_spad;
           wr_active[c] = 1'b1;
         end else if (traffic == TrafficShaped && ((c == 0 && ntt_on) || (c == 1 && full_on))) begin
           wr_cur[c]    = (c == 0) ? ntt_wr(ntt_wr_k) : wr_from_rd(full_row_rd());
+          wr_active[c] = 1'b1;
+        end else if (traffic == TrafficPartial && c < 2) begin
+          wr_cur[c]    = wr_from_rd(part_rd(c));
           wr_active[c] = 1'b1;
         end else if (traffic == TrafficHold && c == 0 && cyc == dir_cycle && !dir_xfer) begin
           wr_cur[c]    = dir_req;
@@ -1558,6 +1621,92 @@ module tb_vz_spad;
     quiesce();
   endtask
 
+  // A full-side request on each side beside beats in the groups of mask,
+  // refilled as soon as they are granted. Every yield holds the request back
+  // for run_cycles cycles and gives the transfer client at least min_beats.
+  task automatic phase_share(input string name, input logic [SpadGroups-1:0] mask,
+                             input int run_cycles, input int min_beats);
+    int runs;
+    int bad;
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    max_backoff  = 0;
+    row_lo       = 0;
+    row_span     = Rows;
+    ntt_on       = 1'b0;
+    full_on      = 1'b1;
+    xr_on        = 1'b1;
+    xw_on        = 1'b1;
+    xfer_pct     = 100;
+    xfer_mask    = mask;
+    rd_run       = 0;
+    rd_run_beats = 0;
+    wr_run       = 0;
+    wr_run_beats = 0;
+    traffic      = TrafficShaped;
+    step(40);
+    run_len.delete();
+    run_beats.delete();
+    step(2000);
+    runs = run_len.size();
+    bad  = 0;
+    // the first run of each side may have started before the count
+    for (int i = 2; i < runs; i++) begin
+      if (run_len[i] != run_cycles || run_beats[i] < min_beats) begin
+        if (bad == 0) begin
+          $display("%s: held %0d cycles with %0d beats", name, run_len[i], run_beats[i]);
+        end
+        bad++;
+      end
+    end
+    $display("%s: %0d yields, %0d not of %0d cycles with %0d beats or more", name, runs, bad,
+             run_cycles, min_beats);
+    check(runs > 200 && bad == 0, $sformatf("%s: %0d of %0d yields off their share", name, bad,
+                                            runs));
+    full_on   = 1'b0;
+    xfer_mask = '1;
+    quiesce();
+  endtask
+
+  // DR-23: clients 0 and 1 keep using part_group with requests that do not
+  // fill the side, and the transfer clients present a new beat in every group
+  // as soon as one is granted. Every beat is granted within the bound.
+  task automatic phase_partial(input string name, input int group);
+    int start;
+    int compute;
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    max_backoff    = 0;
+    row_lo         = 0;
+    row_span       = Rows;
+    part_group     = group;
+    xr_on          = 1'b1;
+    xw_on          = 1'b1;
+    xfer_pct       = 100;
+    xfer_mask      = '1;
+    max_xr_wait    = 0;
+    max_xw_wait    = 0;
+    xr_group_beats = '{default: 0};
+    xw_group_beats = '{default: 0};
+    rate_gnt       = '{default: 0};
+    full_wr_gnt    = 0;
+    traffic        = TrafficPartial;
+    start          = cyc;
+    step(4096);
+    compute = rate_gnt[0] + rate_gnt[1];
+    $display("%s: group %0d took %0d read and %0d write beats in %0d cycles, longest wait %0d and %0d",
+             name, group, xr_group_beats[group], xw_group_beats[group], cyc - start, max_xr_wait,
+             max_xw_wait);
+    check(max_xr_wait <= XferBound && max_xw_wait <= XferBound, $sformatf(
+          "%s: transfer waits %0d and %0d, bound %0d", name, max_xr_wait, max_xw_wait, XferBound));
+    check(xr_group_beats[group] * (XferBound + 2) >= cyc - start &&
+          xw_group_beats[group] * (XferBound + 2) >= cyc - start,
+          {name, ": beats keep landing in the group the compute requests use"});
+    check(compute * 2 >= cyc - start, {name, ": compute requests keep most cycles"});
+    traffic = TrafficHalt;
+    quiesce();
+  endtask
+
   // DR-17: a client write to the row the scrubber reads, granted from one
   // cycle before to three cycles after the scrub read's grant, in a bank
   // holding a single error. The write-back must leave the client's word.
@@ -1658,6 +1807,8 @@ module tb_vz_spad;
     xr_on           = 1'b0;
     xw_on           = 1'b0;
     xfer_pct        = 0;
+    xfer_mask       = '1;
+    part_group      = 0;
     ntt_on          = 1'b0;
     full_on         = 1'b0;
     hold_until      = 0;
@@ -1725,8 +1876,10 @@ module tb_vz_spad;
     phase_rate();
     phase_shaped("beside NTT", 1'b1, 1'b0, 4096, 1, 2);
     phase_shaped("beside full sides", 1'b0, 1'b1, 4096, 7, 7);
-    phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, SpadYieldAfter + SpadYieldTurns,
-                 SpadYieldAfter + SpadYieldTurns);
+    phase_shaped("beside NTT and full sides", 1'b1, 1'b1, 4096, XferBound, XferBound);
+    phase_share("share of three groups", 8'b0000_0111, 3, int'(SpadYieldBeats));
+    phase_share("share of one group", 8'b0001_0000, int'(SpadYieldTurns), int'(SpadYieldTurns));
+    phase_partial("partial requests on one group", 5);
     phase_starve();
     phase_scrub_idle();
     phase_scrub_forced();
