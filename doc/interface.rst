@@ -1753,9 +1753,9 @@ resource.
    * - scratchpad clients on one bank in one cycle
      - compute requests are granted first, whole, in rotating priority; a
        transfer beat takes its group when no granted compute request uses
-       it; a request that fills its side yields that side to the transfer
-       client for a share of eight beats once a beat has lost seven cycles
-       (section `Scratchpad clients`_)
+       it; once a beat has lost seven cycles the side yields to the transfer
+       client for a share of eight beats, holding back requests that fill
+       the side or use that beat's group (section `Scratchpad clients`_)
    * - error events of several units in one cycle
      - all are taken; the one from the lowest unit number is the cause
        reported
@@ -1854,50 +1854,59 @@ Arbitration runs in three steps in every cycle.
 2. A transfer beat is granted when no granted compute request, the scrub
    write-back included, uses any bank of its group.
 3. While the side is yielded, compute requests that fill every bank of the
-   side are left out of step 1. Requests that do not fill the side are never
-   left out, so the NTT, the BCU, the two-operand VMU writes and the scrub
-   write-back never lose a cycle to a transfer.
+   side are left out of step 1, and so is every other request that uses a
+   group whose beat has lost seven cycles.
 
 A side yields once a transfer beat on it has lost seven unblocked cycles in a
 row. It stays yielded until the transfer client has taken eight beats on it
 since the yield began, or has no beat presented, or four cycles have passed,
 whichever comes first. The share is counted in beats because the beats
-presented in one cycle often fall into fewer than eight groups. A beat that
-has lost seven cycles and is still waiting when the eighth beat is taken lost
-its group to a request that does not fill the side, so the yield then runs on
-for it up to the four cycles. A yield that ran out is followed by at least one
-unyielded cycle, and the side yields again after that only for a beat that has
-lost seven cycles in a row, so a request that fills the side is never held
-back for more than four unblocked cycles in a row. A request fills its side
-when it enables all 128 banks. The AUT, the one- and two-operand VMU reads,
-the one-operand VMU writes, the row reads of the key inner product and
-multiply-accumulate from slots present such requests. The yield constants are
-``SpadYieldAfter`` (7), ``SpadYieldBeats`` (8) and ``SpadYieldTurns`` (4) in
-``vz_pkg``.
+presented in one cycle often fall into fewer than eight groups. A request
+that does not fill the side is held back only for a beat that has lost seven
+cycles in its group, because a form that keeps using one group would
+otherwise hold that group's beats, and behind them the engine's buffers, for
+the length of its step. Every such beat is therefore granted in the first
+yielded cycle. A yield that closed while beats were still presented is
+followed by at least one unyielded cycle, and the side yields again after
+that only for a beat that has lost seven cycles in a row, so no request is
+held back for more than four unblocked cycles in a row. A request fills its
+side when it enables all 128 banks. The AUT, the one- and two-operand VMU
+reads, the one-operand VMU writes, the row reads of the key inner product
+and multiply-accumulate from slots present such requests. The yield
+constants are ``SpadYieldAfter`` (7), ``SpadYieldBeats`` (8) and
+``SpadYieldTurns`` (4) in ``vz_pkg``.
 
 A forced scrub slot blocks the read side for one cycle, and the clear sweep
 blocks both sides. Blocked cycles count neither as lost cycles nor as yielded
 cycles. A compute client keeps an ungranted request presented or replaces
 it, and a request held valid is granted within NumClients+2 cycles that are
-neither blocked nor yielded. A transfer client keeps a beat presented until
-it is granted.
+neither blocked nor cycles in which it is held back for a transfer. A
+transfer client keeps a beat presented until it is granted.
 
 The transfer clients share the yielded beats among their streams in
-rotation. The store engine's read client holds one beat per group and, when
-that beat is granted, refills the group from the ports in rotating order, so
-the four ports take turns in every group. The load engine's write client
-holds two beats per group and fills every group with room from any beat in
-its four skid buffers, visiting the ports in an order that rotates every
-cycle and taking each port's oldest beats first, at most two per port in a
-cycle. The beats of a limb therefore land in any order. The store engine
-reads the beats of its two open bursts per port in any order and sends W
-beats in burst order.
+rotation, and within a group each presents its longest-waiting beat first,
+so the beat that aged a group is the one that takes it. The store engine's
+read client holds one beat per group and, when that beat is granted, refills
+the group with the port offer that has waited longest in it. Offers made in
+the same cycle are taken in rotating port order. The load engine's write
+client holds two beats per group, presents the older one, and fills every
+group with room from the beat that has waited longest in the four skid
+buffers. Waits are counted in cycles up to 63, and ports whose beats tie are
+visited in an order that rotates every cycle. A port gives at most two beats
+in a cycle, so a group whose longest-waiting beat sits on a port that already
+gives two takes none in that cycle. The beats of a limb therefore land in any
+order. The store engine reads the beats of its two open bursts per port in
+any order and sends W beats in burst order.
 
 Beside the NTT both transfer clients move 64 words per cycle. The longest wait
 of a transfer beat, from the cycle it is first presented to its grant and not
-counting blocked cycles, is listed below. The scratchpad asserts a wait of at
-most 11 cycles, restarted by every grant of a request that does not fill the
-side on the beat's group, because such requests are never held back.
+counting blocked cycles, is listed below. Beside any mix of compute forms a
+beat loses at most SpadYieldAfter (7) cycles before its group is aged. The
+next unblocked cycle is yielded unless it is the one unyielded cycle after a
+yield that closed, and a yielded cycle grants every aged beat, so the wait is
+at most 7 + 1 = 8 cycles. The scratchpad asserts this bound on both sides.
+Beside the NTT alone no beat loses seven cycles, so the NTT is never held back
+for a transfer.
 
 .. list-table:: Longest wait of a transfer beat
    :header-rows: 1
@@ -1911,22 +1920,17 @@ side on the beat's group, because such requests are never held back.
    * - full-side form (AUT, VMU)
      - 7 cycles
      - 7 cycles
-   * - full-side form and the NTT
-     - 11 cycles
-     - 11 cycles
-
-Other mixes of requests that do not fill a side (the NTT beside the BCU, or
-the BCU beside the two-operand VMU writes) are not bounded by the
-arbitration, because those requests are never held back. A beat then waits
-until the requests leave its group free.
+   * - any mix of compute forms
+     - 8 cycles
+     - 8 cycles
 
 A full-side form beside a waiting transfer keeps at least seven of every
 eleven unblocked cycles. When the transfer client presents all eight groups at
 the yield it takes them in one cycle, so the form keeps seven cycles in eight.
-Each transfer client moves at least 128 words every eleven cycles. Only when a
-request that does not fill the side holds the group of a beat that has lost
-seven cycles can the form lose more, and it still keeps at least one unblocked
-cycle in five.
+Each transfer client moves at least 128 words every eleven cycles beside any
+compute form. Only when requests that do not fill the side keep beats waiting
+through a yield can the form lose more, and it still keeps at least one
+unblocked cycle in five.
 
 The smallest watchdog budget of a job whose transfers run beside full-side
 forms follows from the counting rule. Cycles in which a beat of the job waits
