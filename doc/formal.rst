@@ -149,26 +149,25 @@ in the last run of ``make formal`` and the task that checks it. Section
      - (A1)
    * - A3
      - Arbiter: a compute request held valid is granted within NumClients +
-       2 unblocked cycles, not counting the yielded cycles of a request that
-       fills its side. With 3 clients it is granted within 3.
+       2 unblocked cycles, not counting the yielded cycles in which it fills
+       its side or uses an aged group. With 3 clients it is granted within 3.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A4
-     - Arbiter: a request that does not fill its side is refused only while
-       blocked or for another compute grant on one of its banks. A request
-       refused with no such grant fills its side and a transfer beat is
-       presented.
+     - Arbiter: a request is refused only while blocked or for another
+       compute grant on one of its banks, unless a transfer beat is
+       presented and the request fills its side or uses a group whose beat
+       has lost seven unblocked cycles.
      - abc pdr
      - unbounded
      - pass
      - (A1)
    * - A5
-     - Arbiter: a transfer beat loses at most seven unblocked cycles in a
-       row in which no granted request that does not fill the side uses its
-       group. Such a grant restarts the count, because those requests are
-       never held back.
+     - Arbiter: a presented transfer beat is granted within eight unblocked
+       cycles, whatever the compute requests, with no restart of the count
+       before its grant.
      - abc pdr
      - unbounded
      - pass
@@ -177,6 +176,14 @@ in the last run of ``make formal`` and the task that checks it. Section
      - Arbiter: the side is yielded for at most four unblocked cycles in a
        row, so a request that fills it keeps at least one unblocked cycle in
        five whatever the transfer client presents.
+     - abc pdr
+     - unbounded
+     - pass
+     - (A1)
+   * - A7
+     - Arbiter: a yield shorter than four unblocked cycles ends only after
+       the transfer client took eight beats in it or when no beat is
+       presented.
      - abc pdr
      - unbounded
      - pass
@@ -390,11 +397,9 @@ the interface specification or of the unit's port contract.
    * - ``vz_spad_side``
      - An ungranted compute request stays valid. Its banks may change. A
        transfer beat covers whole groups and stays presented until granted.
-       The block input is free, and blocked cycles are not counted by A3.
-       How long the requests that do not fill the side hold a group is left
-       free, so A5 bounds only the cycles lost to requests that fill it.
-       The total wait beside the NTT follows from A5 and the NTT's own
-       pattern and is asserted in the scratchpad in simulation.
+       The block input is free, and blocked cycles are not counted by A3
+       and A5. Every compute request is free, including how long one that
+       does not fill the side keeps using a group.
    * - ``vz_agu``
      - No load and advance in one cycle, a legal mode, modulo operands below
        the modulo length, RC_BITS at most IndexW.
@@ -461,10 +466,10 @@ passes. The case that failed before (a unit raising busy in the first cycle
 of the mask for a command accepted one cycle earlier, with RETRY_LIMIT 0) is
 inside that depth.
 
-The store fence, step and key stream proofs were each run once against a
-copy of the design with a real change, to show that they can fail. The
-store runs are bounded (``smtbmc bitwuzla``, 16 cycles) and are not part of ``make
-formal``.
+The store fence, step, key stream and arbiter proofs were each run once
+against a copy of the design with a real change, to show that they can fail.
+The store runs are bounded (``smtbmc bitwuzla``, 16 cycles), the arbiter runs
+are the clients2 task, and none is part of ``make formal``.
 
 .. list-table:: Negative checks
    :header-rows: 1
@@ -486,6 +491,13 @@ formal``.
      - the base case passes to its depth of 3 cycles, too short to issue 25
        bursts to one port, and the induction step fails on K2, so the task
        ends UNKNOWN, which ``make formal`` counts as a failure
+   * - A5
+     - ``vz_spad_side`` holds back only the requests that fill the side
+     - A5 fails at step 11
+   * - A7
+     - ``vz_spad_side`` counts the yield's turns down instead of up, so
+       every yield closes after one cycle
+     - A7 fails at step 10
 
 Limits
 ======

@@ -9,6 +9,8 @@ module fv_spad_arb
   // a held compute request is granted within this many unblocked cycles in
   // which it is not held back for a transfer beat
   parameter int unsigned Bound      = NumClients + 2,
+  // a presented transfer beat is granted within this many unblocked cycles
+  parameter int unsigned XferBound  = SpadYieldAfter + 1,
   parameter int unsigned Cycles     = 20000
 ) (
 `ifdef FORMAL
@@ -22,11 +24,11 @@ module fv_spad_arb
 `endif
 );
 
-  localparam int unsigned WaitW = $clog2(Bound + 1);
-  localparam int unsigned LostW = $clog2(SpadYieldAfter + 2);
-  localparam int unsigned RunW  = $clog2(SpadYieldTurns + 2);
-  localparam int unsigned LongW = 5;
+  localparam int unsigned WaitW  = $clog2(Bound + 1);
+  localparam int unsigned RunW   = $clog2(SpadYieldTurns + 2);
+  localparam int unsigned LongW  = $clog2(XferBound + 2);
   localparam int unsigned ShareW = SpadShareW;
+  localparam int unsigned BeatsW = $clog2(SpadYieldBeats + SpadGroups * SpadYieldTurns + 1);
 
   // ===========================================================================
   // Simulation inputs
@@ -80,14 +82,16 @@ module fv_spad_arb
 
   // A request is held back when it is valid, unblocked and refused although
   // no granted request shares a bank with it. The side's own yield flag marks
-  // the cycles that do not count against a request that fills the side.
+  // the cycles that do not count against a request that fills the side or
+  // uses a group whose beat has lost seven cycles.
   logic [SpadGroups-1:0] presented;
   logic [SpadGroups-1:0] whole;
+  logic [SpadGroups-1:0] aged;
   logic [NumClients-1:0] full;
+  logic [NumClients-1:0] on_aged;
   logic [NumClients-1:0] overlapped;
   logic [NumClients-1:0] held_back;
   logic [  NumBanks-1:0] granted_banks;
-  logic [SpadGroups-1:0] partial_taken;
   logic                  shared_bank;
   logic                  yielded;
 
@@ -99,10 +103,15 @@ module fv_spad_arb
     end
     shared_bank   = 1'b0;
     granted_banks = '0;
-    partial_taken = '0;
     for (int i = 0; i < NumClients; i++) begin
       full[i]       = (en_i[i] == '1);
+      on_aged[i]    = 1'b0;
       overlapped[i] = 1'b0;
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (aged[g] && (en_i[i][g*BeatWords+:BeatWords] != '0)) begin
+          on_aged[i] = 1'b1;
+        end
+      end
       for (int j = 0; j < NumClients; j++) begin
         if (i != j && gnt[j] && |(en_i[i] & en_i[j])) begin
           overlapped[i] = 1'b1;
@@ -113,11 +122,6 @@ module fv_spad_arb
       end
       if (gnt[i]) begin
         granted_banks |= en_i[i];
-        for (int g = 0; g < SpadGroups; g++) begin
-          if (!full[i] && (en_i[i][g*BeatWords+:BeatWords] != '0)) begin
-            partial_taken[g] = 1'b1;
-          end
-        end
       end
       held_back[i] = rst_ni && valid_i[i] && !block_i && !gnt[i] && !overlapped[i];
     end
@@ -134,53 +138,60 @@ module fv_spad_arb
   // ===========================================================================
 
   // A compute request counts the unblocked cycles it waits, other than yielded
-  // cycles if it fills the side. The yielded cycles in a row are counted apart,
-  // blocked cycles left out. A transfer beat counts the
-  // unblocked cycles in a row it loses while no granted request that does not
-  // fill the side uses its group, and the count restarts when one does,
-  // because those requests are never held back for it. All counts saturate one
-  // above their bound so a miss stays seen.
+  // cycles in which it fills the side or uses an aged group. The yielded
+  // cycles in a row and the beats granted in them are counted apart, blocked
+  // cycles left out. A transfer beat counts every unblocked cycle it loses
+  // until its grant. All counts saturate one above their bound so a miss
+  // stays seen.
   logic [NumClients-1:0]            waiting_q;
   logic [NumClients-1:0][WaitW-1:0] wait_q;
   logic [     RunW-1:0]             run_q;
+  logic [   BeatsW-1:0]             run_beats_q;
   logic [SpadGroups-1:0]            held_q;
-  logic [SpadGroups-1:0][LostW-1:0] lost_q;
   logic [SpadGroups-1:0][LongW-1:0] long_q;
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      aged[g] = presented[g] && (long_q[g] >= LongW'(SpadYieldAfter));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q <= '0;
-      wait_q    <= '0;
-      run_q     <= '0;
-      held_q    <= '0;
-      lost_q    <= '0;
-      long_q    <= '0;
+      waiting_q   <= '0;
+      wait_q      <= '0;
+      run_q       <= '0;
+      run_beats_q <= '0;
+      held_q      <= '0;
+      long_q      <= '0;
     end else begin
       for (int c = 0; c < NumClients; c++) begin
         waiting_q[c] <= valid_i[c] && !gnt[c];
         if (!valid_i[c] || gnt[c]) begin
           wait_q[c] <= '0;
-        end else if (!block_i && !(yielded && full[c]) && (wait_q[c] != WaitW'(Bound))) begin
+        end else if (!block_i && !(yielded && (full[c] || on_aged[c])) &&
+                     (wait_q[c] != WaitW'(Bound))) begin
           wait_q[c] <= wait_q[c] + 1'b1;
         end
       end
       if (!block_i) begin
         if (!yielded) begin
-          run_q <= '0;
-        end else if (run_q != RunW'(SpadYieldTurns + 1)) begin
-          run_q <= run_q + 1'b1;
+          run_q       <= '0;
+          run_beats_q <= '0;
+        end else begin
+          if (run_q != RunW'(SpadYieldTurns + 1)) begin
+            run_q <= run_q + 1'b1;
+          end
+          if (run_beats_q < BeatsW'(SpadYieldBeats)) begin
+            run_beats_q <= run_beats_q + BeatsW'($countones(xfer_gnt));
+          end
         end
       end
       for (int g = 0; g < SpadGroups; g++) begin
         held_q[g] <= presented[g] && !xfer_gnt[g];
-        if (!presented[g] || xfer_gnt[g] || partial_taken[g]) begin
-          lost_q[g] <= '0;
-        end else if (!block_i && (lost_q[g] != LostW'(SpadYieldAfter + 1))) begin
-          lost_q[g] <= lost_q[g] + 1'b1;
-        end
         if (!presented[g] || xfer_gnt[g]) begin
           long_q[g] <= '0;
-        end else if (!block_i && (long_q[g] != '1)) begin
+        end else if (!block_i && (long_q[g] != LongW'(XferBound + 1))) begin
           long_q[g] <= long_q[g] + 1'b1;
         end
       end
@@ -292,19 +303,26 @@ module fv_spad_arb
     !rst_ni || !block_i || ((gnt == '0) && (xfer_gnt == '0)));
   f_held_run: assert property (@(posedge clk_i) !rst_ni || (run_q <= RunW'(SpadYieldTurns)));
 
+  // a yield that ended early had its share or nothing left to give
+  f_yield_share: assert property (@(posedge clk_i)
+    !rst_ni || block_i || yielded || (run_q == '0) || (run_q >= RunW'(SpadYieldTurns)) ||
+    (run_beats_q >= BeatsW'(SpadYieldBeats)) || (presented == '0));
+
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     f_wait_bound: assert property (@(posedge clk_i) !rst_ni || (wait_q[c] < WaitW'(Bound)));
-    f_partial_kept: assert property (@(posedge clk_i) !rst_ni || !held_back[c] || full[c]);
+    f_partial_held: assert property (@(posedge clk_i)
+      !rst_ni || !held_back[c] || full[c] || on_aged[c]);
     f_held_for_beat: assert property (@(posedge clk_i) !rst_ni || !held_back[c] || (presented != '0));
     c_wait_long: cover property (@(posedge clk_i)
       rst_ni && gnt[c] && (wait_q[c] == WaitW'(NumClients - 1)));
+    c_partial_held: cover property (@(posedge clk_i) rst_ni && held_back[c] && !full[c]);
   end
 
   for (genvar g = 0; g < SpadGroups; g++) begin : g_group
     f_xfer_wait: assert property (@(posedge clk_i)
-      !rst_ni || (lost_q[g] <= LostW'(SpadYieldAfter)));
-    c_wait_past_turns: cover property (@(posedge clk_i)
-      rst_ni && xfer_gnt[g] && (long_q[g] > LongW'(SpadYieldAfter + SpadYieldTurns)));
+      !rst_ni || (long_q[g] <= LongW'(XferBound)));
+    c_wait_bound: cover property (@(posedge clk_i)
+      rst_ni && xfer_gnt[g] && (long_q[g] == LongW'(XferBound)));
   end
 
   c_yield: cover property (@(posedge clk_i)
@@ -327,6 +345,10 @@ module fv_spad_arb
   a_held_run: assert property (@(posedge clk_i) disable iff (!rst_ni)
     run_q <= RunW'(SpadYieldTurns));
 
+  a_yield_share: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !block_i && !yielded && (run_q != '0) && (run_q < RunW'(SpadYieldTurns)) |->
+      (run_beats_q >= BeatsW'(SpadYieldBeats)) || (presented == '0));
+
   for (genvar c = 0; c < NumClients; c++) begin : g_client
     a_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i[c] && !gnt[c] |=> valid_i[c]);
@@ -334,8 +356,8 @@ module fv_spad_arb
     a_wait_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
       wait_q[c] < WaitW'(Bound));
 
-    a_partial_kept: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_back[c] |-> full[c]);
+    a_partial_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_back[c] |-> full[c] || on_aged[c]);
 
     a_held_for_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_back[c] |-> presented != '0);
@@ -343,7 +365,7 @@ module fv_spad_arb
 
   for (genvar g = 0; g < SpadGroups; g++) begin : g_group
     a_xfer_wait: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lost_q[g] <= LostW'(SpadYieldAfter));
+      long_q[g] <= LongW'(XferBound));
   end
 `endif
   // verilog_format: on
