@@ -682,3 +682,9 @@ entry logic of the store limb and store fence harnesses was moved into one
 module (``fv_store_entry``), their tasks and the ``store_limbs`` simulation
 were run again on two cores and passed (store_fence:fence 11 s, steps 7 s,
 cover 18 s).
+
+After requests on an aged group were held back and A5 lost its restart, the
+arbiter tasks and ``sva:spad_arb_n3`` were run again with the task lists of
+``make formal`` cut to them, on the shared machine: ``formal: 6 passed, 0
+failed``, with clients2 20 s, clients3 28 s, clients4 59 s, tight3 31 s,
+cover 20 s and the simulation 59 s.
