@@ -118,11 +118,12 @@ measured-results table below, each with the target that produced it.
   take any port.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
-  take the bank groups left free, chosen from every buffered beat, and a
-  compute request that fills a side yields it for a share of eight beats,
-  at most four cycles, once a beat has lost seven cycles. A job's watchdog
-  does not count cycles in which one of its transfer beats waits for the
-  scratchpad.
+  take the bank groups left free, longest-waiting beat first in every group.
+  Once a beat has lost seven cycles the side yields for a share of eight
+  beats, at most four cycles, holding back requests that fill the side or
+  use that beat's group, so every presented beat is granted within eight
+  cycles beside any compute form. A job's watchdog does not count cycles in
+  which one of its transfer beats waits for the scratchpad.
 * NTT unit with 64 constant-geometry butterflies in two columns, forward and
   inverse negacyclic transforms from 2^12 to 2^16, twiddles from per-modulus
   SECDED seed tables, and the sum check.
@@ -170,8 +171,8 @@ Each figure below names the make target that measured it.
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
 | Top-level cases against the reference model | | 254 cases: 254 passed, no known failures (`make test-top`); on the full scratchpad 4 cases: 3 passed, 1 known failure, vmu:key_beside_latency (`make test-top-full`) | `make test-top`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`) | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
-| Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict) | `make formal` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad`, and the ten rows M117 to M126, drawn from the yield hold and the longest-waiting choices, were run alone: 8 killed, M125 and M126 listed survivors | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
 The `make perf-ntt24` figures were measured on the present design, with the
@@ -196,7 +197,7 @@ with its reason.
   without module inlining). Building at -O0 halves the compile time of a
   unit testbench but runs the longest suites (test-spad, test-bcu) four to
   five times slower. Moving the slowest top-level cases out of CI would save
-  a few minutes only, so none were moved. The table now has 113 rows, so
+  a few minutes only, so none were moved. The table now has 123 rows, so
   the two-core figure is larger; a run on six cores of a loaded machine
   took 49 minutes.
 * The key inner product with one digit misses its read-port target at a
@@ -246,21 +247,25 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* Beside requests that do not fill their side, which the yield never holds
-  back, a transfer beat's wait has no bound. The scratchpad's read-side
-  wait assertion (at most 11 cycles) therefore restarts its count on every
-  grant of such a request on the beat's group, as the arbiter proof counts.
+* `make perf-ntt24` has not been run since requests on an aged group are
+  held back and the transfer clients take their longest-waiting beat
+  first, so its figures above were measured on the design before. Beside
+  the NTT no group ages past four cycles, so the NTT is never held back,
+  and the unit benches measure the same 4.00 transfer beats per cycle
+  beside the NTT pattern as before.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
   many other jobs at a large log N it waits up to one limb of each of them,
   which the default budget does not cover.
-* Mutants M91 and M94 survive their tests and are listed in
-  `dv/mutants/known_survivors.tsv` as test gaps: no bench checks that a
-  yield stays open until eight beats are taken (M91 closes every yield after
-  one cycle), or that the store's read scheduler reports a refused beat to
-  the watchdog (M94 never reports one). M92 and M100 of the scratchpad side
-  arbiter look equivalent on reading but have no eqy proof.
+* Mutant M94 survives its test and is listed in
+  `dv/mutants/known_survivors.tsv` as a test gap: no bench checks that the
+  store's read scheduler reports a refused beat to the watchdog (M94 never
+  reports one). M92 and M100 of the scratchpad side arbiter and M125 and
+  M126 of the store's read scheduler (extra loop passes one port past the
+  vector) look equivalent on reading but have no eqy proof. M91 (every
+  yield closed after one cycle) is killed by the yield-share phases of
+  `make test-spad`.
 * Mutant M88 of the load engine's write client survives `test-load` and
   is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
   which the ports after the first are visited, which no test compares
@@ -286,7 +291,9 @@ with its reason.
   choice, which visited the ports and their two takes one after the other.
   The choice is now formed from per-port class heads, with only the open
   classes passed from port to port, but the unit has not been synthesized
-  again. The automorphism unit missed by -400 ps from the scratchpad write
+  again. The longest-waiting comparison of the four ports' heads of every
+  group (6-bit waits) now sits in front of that choice, beside the heads'
+  age order, and has not been synthesized either. The automorphism unit missed by -400 ps from the scratchpad write
   grant into its result buffer. Its buffer now reads the RAM and loads its
   slots from registered state only, but the unit has not been synthesized
   again, and neither has the store engine since it took several STORE
