@@ -154,7 +154,7 @@ Each figure below names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
-| The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 185.9 and store 185.1 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
+| The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 178.7 and store 179.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.82 per yielded cycle; 8.00 and 8.02 beats per yield, fewest 8 and 4; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
 | Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 84.8%, 94.0% and 96.7% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, vmu:perf_d1 a known failure); 86.9%, 98.8% and 98.4% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
@@ -247,12 +247,6 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* `make perf-ntt24` has not been run since requests on an aged group are
-  held back and the transfer clients take their longest-waiting beat
-  first, so its figures above were measured on the design before. Beside
-  the NTT no group ages past four cycles, so the NTT is never held back,
-  and the unit benches measure the same 4.00 transfer beats per cycle
-  beside the NTT pattern as before.
 * A STORE step that is ready but waits for its turn in the store engine's
   rotation counts as running for its job's watchdog, because the engine
   reports the start when the step takes its record. Beside ready STOREs of
