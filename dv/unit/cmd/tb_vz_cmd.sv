@@ -2160,6 +2160,7 @@ module tb_vz_cmd;
   task automatic test_store_tail();
     int checked;
     $display("-- writes outstanding after the last limb");
+    after_modtab();
     queue_setup(6, 3, 3);
     checked        = tail_checked;
     store_tail_max = 400;
