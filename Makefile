@@ -38,11 +38,20 @@ endif
 VL_SIM     := --binary --timing --assert -j $(JOBS) --output-groups 8 --x-initial unique --x-assign unique \
               -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
 VL_RUN     := +verilator+rand+reset+2
-# C++ optimization level of a build, the Verilator default when empty
+# C++ optimization level of every build when set, the Verilator default
+# (-Os) otherwise
 VL_OPT     ?=
+vl_opt      = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_SLOW=$(1) -MAKEFLAGS OPT_GLOBAL=$(1)
 ifneq ($(VL_OPT),)
-VL_SIM     += -MAKEFLAGS OPT_FAST=$(VL_OPT) -MAKEFLAGS OPT_SLOW=$(VL_OPT) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT)
+VL_SIM     += $(call vl_opt,$(VL_OPT))
 endif
+# Unit testbenches whose C++ build takes longer than their suite runs build
+# at -O0, which halves the build and slows the run three to twelve times.
+# The scratchpad, integrity and conversion suites run long enough to keep
+# -Os. A mutant row builds at its unit's level and so shares its compiler
+# cache.
+UNIT_O0    := common modmul ntt cmd load store vmu aut
+unit_opt    = $(if $(VL_OPT),,$(if $(filter $(1),$(UNIT_O0)),$(call vl_opt,-O0)))
 # UNIT_TEST=name runs one named test of a unit testbench
 UNIT_TEST  ?=
 UNIT_SEL    = $(if $(UNIT_TEST),+test=$(UNIT_TEST))

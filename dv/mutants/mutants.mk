@@ -5,8 +5,8 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 # a row's build takes up to 2.5 GiB, so at most six run at once
 MUTANT_JOBS  ?= $(shell echo $$(( $(JOBS) < 6 ? $(JOBS) : 6 )))
-# C++ optimization of a row's build; see the mutant table's document
-MUTANT_OPT   ?= -O0
+# C++ optimization of a row's build, its unit testbench's level when empty
+MUTANT_OPT   ?=
 
 .PHONY: mutants mutants-ci
 
@@ -21,7 +21,7 @@ MUTANT_ROWS_CI  = awk -F'\t' 'NR == FNR { on[$$1] = 1; next } FNR > 1 && on[$$2]
 define run_mutant_rows
 	@test -f $(MUTANT_TABLE) || { echo "missing $(MUTANT_TABLE)"; exit 1; }
 	@mkdir -p $(BUILD)/mutants
-	@$(1) | MUTANT_OPT=$(MUTANT_OPT) xargs -r -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | sort | tee $(2)
+	@$(1) | MUTANT_OPT='$(MUTANT_OPT)' xargs -r -P $(MUTANT_JOBS) -n 1 dv/mutants/run.sh | sort | tee $(2)
 	@killed=$$(grep -c ' killed$$' $(2)); \
 	 waived=0; \
 	 for id in $$(awk -F'\t' 'NR > 1 { print $$1 }' dv/mutants/waivers.tsv); do \

@@ -13,5 +13,5 @@ $(BCU_VEC)/mod_q.hex: dv/unit/bcu/gen_vectors.py
 
 test-bcu: $(BCU_VEC)/mod_q.hex
 	mkdir -p $(BUILD)/bcu/obj
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_bcu -Mdir $(BUILD)/bcu/obj -o Vtb_vz_bcu $(BCU_SRC)
+	$(VERILATOR) $(VL_SIM) $(call unit_opt,bcu) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_bcu -Mdir $(BUILD)/bcu/obj -o Vtb_vz_bcu $(BCU_SRC)
 	$(BUILD)/bcu/obj/Vtb_vz_bcu $(VL_RUN) $(UNIT_SEL) +vec=$(BCU_VEC)

@@ -9,5 +9,5 @@ COMMON_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) $(wildcard dv/m
 
 test-common:
 	mkdir -p $(BUILD)/common
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_common -Mdir $(BUILD)/common -o Vtb_vz_common $(COMMON_SRC)
+	$(VERILATOR) $(VL_SIM) $(call unit_opt,common) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_common -Mdir $(BUILD)/common -o Vtb_vz_common $(COMMON_SRC)
 	$(BUILD)/common/Vtb_vz_common $(VL_RUN) $(UNIT_SEL)

@@ -8,5 +8,5 @@ MODMUL_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) dv/unit/modmul/
 
 test-modmul:
 	mkdir -p $(BUILD)/modmul
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_modmul -Mdir $(BUILD)/modmul -o Vtb_vz_modmul $(MODMUL_SRC)
+	$(VERILATOR) $(VL_SIM) $(call unit_opt,modmul) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_modmul -Mdir $(BUILD)/modmul -o Vtb_vz_modmul $(MODMUL_SRC)
 	$(BUILD)/modmul/Vtb_vz_modmul $(VL_RUN) $(UNIT_SEL)

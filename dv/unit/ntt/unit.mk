@@ -13,5 +13,5 @@ $(NTT_VEC)/seed.hex: dv/unit/ntt/gen_vectors.py
 
 test-ntt: $(NTT_VEC)/seed.hex
 	mkdir -p $(BUILD)/ntt/obj
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_ntt -Mdir $(BUILD)/ntt/obj -o Vtb_vz_ntt $(NTT_SRC)
+	$(VERILATOR) $(VL_SIM) $(call unit_opt,ntt) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_ntt -Mdir $(BUILD)/ntt/obj -o Vtb_vz_ntt $(NTT_SRC)
 	$(BUILD)/ntt/obj/Vtb_vz_ntt $(VL_RUN) $(UNIT_SEL) +vec=$(NTT_VEC)

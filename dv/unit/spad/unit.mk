@@ -15,7 +15,7 @@ SPAD_SRC   := rtl/pkg/vz_pkg.sv \
 
 test-spad:
 	@mkdir -p $(SPAD_BUILD)
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_spad \
+	$(VERILATOR) $(VL_SIM) $(call unit_opt,spad) --timescale 1ns/1ps +incdir+dv/unit/common --top-module tb_vz_spad \
 	  -Mdir $(SPAD_BUILD)/obj -o tb_vz_spad $(SPAD_SRC)
 	$(SPAD_BUILD)/obj/tb_vz_spad $(VL_RUN) $(UNIT_SEL) | tee $(SPAD_BUILD)/tb_vz_spad.log
 	@grep -q '^[0-9]* passed, 0 failed$$' $(SPAD_BUILD)/tb_vz_spad.log
