@@ -344,16 +344,17 @@ part in the change worked cases through it.
        ``make test-top`` (storeq:five_queues, storeq:behind_ntt)
 
 
-Review of the watchdog rules
-============================
+Review of the bounded transfer wait and the watchdog rules
+==========================================================
 
-With several STORE steps in the store engine, a ready STORE that waited for
-its turn counted against its job's watchdog, and a job whose steps were done
-did not count while it waited for its B responses. Section 7 of the
-architecture was revised for both, and a reviewer worked the cases below
-through the revision.
+A transfer beat beside a compute request that did not fill its side had no
+bound on its wait, a ready STORE that waited for its turn in the store
+engine counted against its job's watchdog, and a job whose steps were done
+did not count while it waited for its B responses. The arbitration and the
+watchdog rules of the architecture were revised, and a reviewer who took no
+part in the change worked the cases below through the revision.
 
-.. list-table:: Watchdog review findings
+.. list-table:: Transfer wait and watchdog review findings
    :header-rows: 1
    :widths: 6 8 30 28 28
 
@@ -362,6 +363,38 @@ through the revision.
      - Failing case
      - Fix
      - Covered by
+   * - DR-22
+     - high
+     - With the age counted per beat, the later beats of each store burst
+       and the beats of a nearly full load skid beside a 2^16 NTT wait 8 to
+       15 cycles in the normal course, so the side yields again and again
+       and the NTT falls far below 90%.
+     - The age is kept per 16-bank group and counts only cycles in which a
+       compute grant took the group while a beat was presented in it. It
+       clears when the group goes to a transfer, and only aged groups hold
+       compute back, so beside an NTT no group ages past two.
+     - ``make perf-ntt24`` (perf:ntt24_load_store, 64.00 butterflies per
+       cycle beside another job's LOAD and STORE with the hold rule and the
+       longest-waiting order, longest transfer beat wait 2 cycles),
+       ``make test-spad`` (beside NTT, waits of at most 2 cycles)
+   * - DR-23
+     - medium
+     - A yield frees group 5 for beat A of port 0, but another stream's
+       newer beat on port 1 takes group 5, then a third stream's, cycle
+       after cycle, and A waits for the length of those steps.
+     - While a side is yielded, a request that does not fill the side is
+       held back if it uses an aged group, and each transfer client presents
+       the longest-waiting beat of a group first, so every presented beat is
+       granted within eight unblocked cycles beside any mix of compute forms.
+     - ``make test-spad`` (partial requests that keep using group 5 on both
+       sides while every granted beat is replaced at once, longest wait 7
+       cycles against the bound of 8, asserted without restart),
+       ``make test-load`` and ``make test-store`` (one group held back
+       beside four streams, every take checked against the longest-waiting
+       order), ``make formal`` (spad_arb: a partial request is held only on
+       an aged group, no beat waits past eight cycles),
+       ``make test-top`` (xfer:group_hold_bcu, xfer:group_hold_vmu and
+       xfer:group_hold_aut)
    * - DR-24
      - high
      - The store engine serves job K, whose next read beat is starved. Every
