@@ -250,7 +250,7 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* M92 and M100 of the scratchpad side arbiter, M124 of the store engine's
+* M100 of the scratchpad side arbiter, M124 of the store engine's
   move window and M136 and M137 of the store's read scheduler (extra loop
   passes one past a vector) look equivalent on reading but have no eqy
   proof, and are listed in `dv/mutants/known_survivors.tsv`.
