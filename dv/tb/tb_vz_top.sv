@@ -324,7 +324,7 @@ module tb_vz_top;
     bit in_window;
     bit rd_block;
     bit wr_block;
-    if (ntt_armed && (dut.spad_rd_gnt[0] || dut.spad_wr_gnt[0])) begin
+    if (ntt_armed && (dut.spad_rd_gnt[window_client] || dut.spad_wr_gnt[window_client])) begin
       if (!ntt_seen) begin
         ntt_seen     = 1'b1;
         ntt_first    = cycle;

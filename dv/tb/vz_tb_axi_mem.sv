@@ -333,7 +333,7 @@ module vz_tb_axi_mem
       next.ar_ready = !chance(bp_ar) && cycle >= ready_hold_until;
       next.aw_ready = !chance(bp_aw) && !(req_i.aw_valid && inject_awhold(req_i.aw.addr))
                       && cycle >= ready_hold_until;
-      next.w_ready  = !chance(bp_w);
+      next.w_ready  = !chance(bp_w) && cycle >= w_hold_until;
       rsp_q <= next;
     end
   end

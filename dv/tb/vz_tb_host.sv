@@ -196,7 +196,7 @@ module vz_tb_host
         fail($sformatf("queue %0d: unexpected completion %s", queue, cpl_text(rec)));
       end else begin
         cpl_exp_t expected = cpl_exp[queue][cpl_taken[queue]];
-        if ((rec & expected.mask) != (expected.data & expected.mask)) begin
+        if (!cpl_matches(expected, rec)) begin
           fail($sformatf("queue %0d completion %0d: seen %s; expected %s", queue,
                          cpl_taken[queue], cpl_text(rec), cpl_text(expected.data)));
           for (int w = 0; w < BeatWords; w++) begin
@@ -258,7 +258,7 @@ module vz_tb_host
         rec[32*w +: 32] = word;
       end
       foreach (fault_exp[i]) begin
-        if (!fault_exp[i].matched && (rec & fault_exp[i].mask) == (fault_exp[i].data & fault_exp[i].mask)) begin
+        if (!fault_exp[i].matched && fault_matches(fault_exp[i], rec)) begin
           fault_exp[i].matched = 1'b1;
           matched = 1'b1;
           break;
@@ -318,8 +318,30 @@ module vz_tb_host
   endfunction
 
   function automatic void show_waits();
-    $display("[%0d] WAIT longest transfer beat wait in the NTT window: store read %0d, load write %0d cycles",
-             cycle, max_store_wait, max_load_wait);
+    string client_names[NumClients] = '{"NTT", "VMU", "AUT", "BCU"};
+    $display("[%0d] WAIT longest transfer beat wait in the %s window: store read %0d, load write %0d cycles",
+             cycle, client_names[window_client], max_store_wait, max_load_wait);
+  endfunction
+
+  // longest waits of each side against its bound in unblocked cycles
+  function automatic void check_waits(int unsigned store_bound, int unsigned load_bound);
+    if (!ntt_seen) begin
+      fail($sformatf("no grant of compute client %0d after unit_arm, so no wait was measured",
+                     window_client));
+      return;
+    end
+    show_waits();
+    $display("[%0d] WAIT bounds: store read %0d, load write %0d cycles", cycle, store_bound,
+             load_bound);
+    if (max_store_wait > store_bound) begin
+      fail($sformatf("a store read beat waited %0d cycles, bound %0d", max_store_wait,
+                     store_bound));
+    end
+    if (max_load_wait > load_bound) begin
+      fail($sformatf("a load write beat waited %0d cycles, bound %0d", max_load_wait,
+                     load_bound));
+    end
+    ntt_armed = 1'b0;
   endfunction
 
   // butterflies per cycle over the NTT window, with the traffic of the watch
@@ -613,8 +635,16 @@ module vz_tb_host
           test_done = 1'b1;
         end
       end
-      "ntt_arm": begin
-        void'($sscanf(line, "%s %h", cmd, a));
+      "ntt_arm", "unit_arm": begin
+        // unit_arm names the compute client first
+        if (word == "unit_arm") begin
+          void'($sscanf(line, "%s %h %h", cmd, b, a));
+        end else begin
+          void'($sscanf(line, "%s %h", cmd, a));
+          b = '0;
+        end
+        if (b >= 64'(NumClients)) fail($sformatf("no compute client %0d", b));
+        window_client  = int'(b);
         ntt_armed      = 1'b1;
         ntt_seen       = 1'b0;
         ntt_watch      = int'(a);
@@ -628,6 +658,10 @@ module vz_tb_host
       "ntt_waits": begin
         show_waits();
         ntt_armed = 1'b0;
+      end
+      "waits_max": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        check_waits(int'(a), int'(b));
       end
       "rlat": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
@@ -667,11 +701,53 @@ module vz_tb_host
       end
       "cplexp": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, beat_data, beat_mask));
-        cpl_exp[a[3:0]].push_back('{data: beat_data, mask: beat_mask});
+        cpl_exp[a[3:0]].push_back('{data: beat_data, mask: beat_mask, has_alt: 1'b0,
+                                    alt_data: '0, alt_mask: '0});
+      end
+      // a second accepted record for ring position b of queue a
+      "cplor": begin
+        int       queue;
+        int       position;
+        cpl_exp_t entry;
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, beat_data, beat_mask));
+        queue    = int'(a[3:0]);
+        position = int'(b);
+        if (position >= cpl_exp[queue].size()) begin
+          fail($sformatf("cplor for queue %0d position %0d without its record", queue, position));
+        end else begin
+          entry          = cpl_exp[queue][position];
+          entry.has_alt  = 1'b1;
+          entry.alt_data = beat_data;
+          entry.alt_mask = beat_mask;
+          cpl_exp[queue][position] = entry;
+        end
       end
       "faultexp": begin
         void'($sscanf(line, "%s %h %h", cmd, fault_data, fault_mask));
-        fault_exp.push_back('{data: fault_data, mask: fault_mask, matched: 1'b0});
+        fault_exp.push_back('{data: fault_data, mask: fault_mask, matched: 1'b0, has_alt: 1'b0,
+                              alt_data: '0, alt_mask: '0});
+      end
+      // a second accepted form of expected fault record a
+      "faultor": begin
+        int         position;
+        fault_exp_t entry;
+        void'($sscanf(line, "%s %h %h %h", cmd, a, fault_data, fault_mask));
+        position = int'(a);
+        if (position >= fault_exp.size()) begin
+          fail($sformatf("faultor for record %0d without its record", position));
+        end else begin
+          entry          = fault_exp[position];
+          entry.has_alt  = 1'b1;
+          entry.alt_data = fault_data;
+          entry.alt_mask = fault_mask;
+          fault_exp[position] = entry;
+        end
+      end
+      // WREADY of every port low from now on for a number of cycles
+      "whold": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        w_hold_until = cycle + a;
+        $display("[%0d] WREADY held low on every port for %0d cycles", cycle, a);
       end
       "flip": begin
         void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));

@@ -64,15 +64,22 @@ package vz_tb_pkg;
     int unsigned size_log;
   } ring_t;
 
+  // a record may have a second accepted form where timing decides the outcome
   typedef struct {
     beat_t data;
     beat_t mask;
+    bit    has_alt;
+    beat_t alt_data;
+    beat_t alt_mask;
   } cpl_exp_t;
 
   typedef struct {
     fault_t data;
     fault_t mask;
     bit     matched;
+    bit     has_alt;
+    fault_t alt_data;
+    fault_t alt_mask;
   } fault_exp_t;
 
   // traffic and abort timing of one job, by its read and write ranges
@@ -156,6 +163,9 @@ package vz_tb_pkg;
   localparam int unsigned ForcedBfly = 5;
   localparam int unsigned ForcedLane = 37;
 
+  // scratchpad compute clients: 0 NTT, 1 vector, 2 automorphism, 3 basis conversion
+  localparam int unsigned NumClients = 4;
+
   // compute units the testbench probes: 0 automorphism, 1 basis conversion
   localparam int unsigned NumProbes = 2;
   localparam int unsigned ProbeAut  = 0;
@@ -206,6 +216,7 @@ package vz_tb_pkg;
   int unsigned     aw_count[addr_t];
   int unsigned     b_done[addr_t];
   longint unsigned ready_hold_until = 0;
+  longint unsigned w_hold_until = 0;
   longint unsigned bursts_checked = 0;
   watch_t          watches[NumWatches] = '{default: '{default: '0}};
 
@@ -298,8 +309,10 @@ package vz_tb_pkg;
   bit              powered = 1'b0;
 
   // NTT window: from its first scratchpad grant after ntt_arm to its last,
-  // with the traffic of one watch and the longest transfer beat waits in it
+  // with the traffic of one watch and the longest transfer beat waits in it.
+  // unit_arm opens the same window on another compute client.
   bit              ntt_armed = 1'b0;
+  int unsigned     window_client = 0;
   bit              ntt_seen = 1'b0;
   int unsigned     ntt_watch = 0;
   longint unsigned ntt_first = 0;
@@ -606,6 +619,16 @@ package vz_tb_pkg;
     return $sformatf("tag %h ring %0d queue %0d status %0d attempts %0d cause %0d rule %0d unit %0d step %0d limb %0d",
                      rec[31:0], rec[47:32], rec[51:48], rec[67:64], rec[71:68], rec[79:72],
                      rec[87:80], rec[99:96], rec[103:100], rec[110:104]);
+  endfunction
+
+  function automatic bit cpl_matches(cpl_exp_t expected, beat_t rec);
+    if ((rec & expected.mask) == (expected.data & expected.mask)) return 1'b1;
+    return expected.has_alt && (rec & expected.alt_mask) == (expected.alt_data & expected.alt_mask);
+  endfunction
+
+  function automatic bit fault_matches(fault_exp_t expected, fault_t rec);
+    if ((rec & expected.mask) == (expected.data & expected.mask)) return 1'b1;
+    return expected.has_alt && (rec & expected.alt_mask) == (expected.alt_data & expected.alt_mask);
   endfunction
 
   function automatic string fault_text(fault_t rec);
