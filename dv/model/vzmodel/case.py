@@ -294,6 +294,10 @@ class Case:
         self.check_detail = False
         # software pops no fault record until every completion is in
         self.faults_unread = False
+        # (queue, ring index) of records that timing chooses between two forms;
+        # the host checks them from the ring, so the memory compare leaves out
+        # their status, cause and detail words
+        self.open_records = set()
         self.next_addr = self.MEM_START
         self.notes = []
 

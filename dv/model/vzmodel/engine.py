@@ -641,6 +641,9 @@ class Model:
             cr_addr = queue.cr_base + (index % (1 << queue.cr_size_log)) * spec.BEAT_BYTES
             self.mem.write(cr_addr, record)
             self.out.record_masks[cr_addr] = mask
+            if (qid, index) in self.case.open_records:
+                self.out.record_masks[cr_addr] = [0 if 2 <= word <= 5 else value
+                                                  for word, value in enumerate(mask)]
             written = False
             while not written:
                 for _ in range(self.case.retry_limit + 1):
