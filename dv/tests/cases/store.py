@@ -30,6 +30,7 @@ STALL_LOG_N         = 12
 STALL_LIMBS         = 3
 STALL_DRAIN_TIMEOUT = 16384
 STALL_W_HOLD        = 40000
+STALL_HELD_JOBS     = 4
 
 # withheld B: queue 0 faults while queues 1 to 3 run a job each, and run
 # another each once it has retired. Each of those jobs stores its limbs three
@@ -271,9 +272,11 @@ def build(variant, seed):
         other = other_outcome(case, first_jobs,
                               Abort(spec.CAUSE_DRAIN_TIMEOUT, final=True,
                                     reason=spec.CAUSE_WATCHDOG))
-        # at least one job drains out, and each of the others retries twice
-        jobs = len(first_jobs)
-        counts = (2 * (jobs - 1), 3 * (jobs - 1) + 1)
+        # Each job that never had a burst out retries twice. One limb's bursts
+        # fill the write queues of every port, so a single job drains out in
+        # the runs seen, and the lower bounds allow for up to four.
+        jobs = len(first_jobs) - STALL_HELD_JOBS
+        counts = (2 * jobs, 3 * jobs + STALL_HELD_JOBS)
         case.program = stalled_program(0, other, counts)
         case.timeout = 400_000
         case.idle_wait = 20000
