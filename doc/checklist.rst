@@ -12,7 +12,8 @@ Interface Checklist
 Every register, field, status code, error cause and ordering rule of the
 Interface Datasheet is listed here with the test that checks it. A test is a
 top-level case (``file:variant``, run with its fixed seed from the top-level
-case list), a unit testbench (its make target) or the register header check
+case lists of ``make test-top``, ``make test-top-long`` or
+``make test-top-full``), a unit testbench (its make target) or the register header check
 (``make test-regs``). An item marked none has no check yet, and the reason is
 given where it is not obvious.
 

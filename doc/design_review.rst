@@ -42,8 +42,8 @@ list of the README.
        LOAD or STORE of another job.
      - Two constant-geometry stages per pass at 64 reads and 64 writes per
        cycle.
-     - ``make test-top`` (perf:ntt_load_store, a 2^13 NTT beside another
-       job's LOAD and STORE), ``make perf-ntt24`` (perf:ntt24_load_store,
+     - ``make test-top-long`` (perf:ntt_load_store, a 2^13 NTT beside
+       another job's LOAD and STORE), ``make perf-ntt24`` (perf:ntt24_load_store,
        24 resident limbs at 2^16 beside another job's LOAD and STORE)
    * - DR-3
      - high
@@ -194,8 +194,9 @@ Each held for the plan, and each is now settled in the specification.
      - The store engine reads single 16-word beats, each in a group of 16
        banks that no compute request uses in that cycle.
      - ``make test-spad`` (transfer beats beside the NTT patterns),
-       ``make test-store`` (W rate beside the NTT's reads), ``make test-top``
-       (perf:ntt_store, a 2^13 NTT beside another job's STOREs)
+       ``make test-store`` (W rate beside the NTT's reads),
+       ``make test-top-long`` (perf:ntt_store, a 2^13 NTT beside another
+       job's STOREs)
 
 Review of the revised scratchpad arbitration
 ============================================
@@ -250,11 +251,11 @@ through it, and each finding below was fixed in the architecture.
        any order.
      - ``make test-top`` (aut:store_beside, another queue's four-limb LOAD
        and STORE beside automorphism steps at the specification's smallest
-       budget of 1,484 cycles at 2^12, vmu:store_beside_mul, the same beside
-       chained VMU_MUL steps at 712 cycles, below the stated 840,
-       vmu:store_beside_mac_key beside a key inner product and
-       bcu:store_beside_ext beside a BCU_EXT step of 16 sources and 24
-       targets, both at 1,484 cycles), ``make test-spad`` (full-side phases,
+       budget of 1,484 cycles at 2^12), ``make test-top-long``
+       (vmu:store_beside_mul, the same beside chained VMU_MUL steps at 712
+       cycles, below the stated 840, vmu:store_beside_mac_key beside a key
+       inner product and bcu:store_beside_ext beside a BCU_EXT step of 16
+       sources and 24 targets, both at 1,484 cycles), ``make test-spad`` (full-side phases,
        eight beats per yield), ``make formal`` (spad_arb A4 to A6: requests
        that do not fill the side are never held back, a beat loses at most
        seven cycles to requests that fill it, a yield lasts at most four
@@ -299,10 +300,10 @@ part in the change worked cases through it.
        in rotation, and the watchdog does not count a cycle in which a
        transfer beat of the job waits for the scratchpad, presented and
        refused or held in the engine's buffers.
-     - ``make test-top`` (vmu:four_beside_mul and aut:four_beside, four
-       queues' LOAD and STORE jobs beside chained VMU_MUL steps and beside
-       thirteen automorphism steps, all at WDOG_DEFAULT set to the stated
-       1,484 cycles), ``make test-integrity`` (waiting cycles neither count
+     - ``make test-top`` (aut:four_beside) and ``make test-top-long``
+       (vmu:four_beside_mul), four queues' LOAD and STORE jobs beside
+       thirteen automorphism steps and beside chained VMU_MUL steps, all at
+       WDOG_DEFAULT set to the stated 1,484 cycles, ``make test-integrity`` (waiting cycles neither count
        nor restart the watchdog), ``make test-load`` and ``make test-store``
        (a job is reported waiting only with a refused group or a held beat)
    * - DR-19
@@ -411,11 +412,13 @@ part in the change worked the cases below through the revision.
        while slow reads go on, and every waiting job counts past the budget
        once they stop), ``make test-integrity`` (turn waits neither count nor
        restart the watchdog, and three waiting jobs expire at their own
-       budgets once the turn waits fall), ``make test-top``
+       budgets once the turn waits fall), ``make test-top-full``
        (store:sixteen_ready_2e16, sixteen queues each with a ready STORE of
-       several limbs at 2^16 at the default budget, every job OK at the first
-       attempt; store:w_stalled_wdog, the same with W held not ready longer
-       than the budget, every waiting job faulting WATCHDOG)
+       three limbs at 2^16 at the default budget, every job OK at the first
+       attempt), ``make test-top`` (store:w_stalled_wdog, the same at 2^12
+       with W held not ready longer than the budget, every waiting job
+       faulting WATCHDOG or, for the job whose bursts fill the write
+       queues, DRAIN_TIMEOUT)
    * - DR-25
      - high
      - Job J's last write never receives a B response. All its steps are
@@ -433,7 +436,8 @@ part in the change worked the cases below through the revision.
        its abort, and two other jobs complete), ``make test-integrity`` (a
        withheld B ends in WATCHDOG, then DRAIN_TIMEOUT with the watchdog
        cause and quarantine until the response, while another entry closes),
-       ``make test-top`` (errors:b_withheld; store:b_withheld, where the HBM
+       ``make test-top`` (errors:b_withheld), ``make test-top-long``
+       (store:b_withheld, where the HBM
        stand-in withholds one B response and that job retires FAULT with its
        entry quarantined while the other queues go on)
    * - DR-26
