@@ -27,6 +27,24 @@ if { $keep ne "-" } {
 }
 
 # -----------------------------------------------------------------------------
+# Kept unit as a module of its own
+# -----------------------------------------------------------------------------
+
+# Only for a netlist simulation of the unit, which needs the unit under its RTL
+# name. The unit then keeps the inputs that vz_top ties off, so the timing rows
+# come from flat runs.
+if { $keep ne "-" && $::env(VZ_KEEP_HIER) } {
+  foreach module [vz_modules [list $top/c:$keep %M]] {
+    if { $module ne "" && $module ne $top } {
+      set base [lindex [split $module "\$"] 0]
+      yosys setattr -mod -set keep_hierarchy 1 =$module
+      yosys rename $module $base
+      yosys chtype -map $module $base
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Blocks and listed modules
 # -----------------------------------------------------------------------------
 
