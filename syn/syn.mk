@@ -2,7 +2,7 @@
 # syn.mk : layout, fault simulation and unit-by-unit synthesis
 # =============================================================================
 
-.PHONY: synth-lane pnr pnr-lane gls-bfly faultsim synth synth-unit synth-cells
+.PHONY: synth-lane pnr pnr-lane gls-bfly gls-integrity faultsim synth synth-unit synth-cells
 
 # The flow is a make of its own, so the caller's flags are not passed down.
 ORFS        = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
@@ -66,6 +66,58 @@ gls-bfly: $(NTT_VEC)/seed.hex
 	$(VERILATOR) $(VL_SIM) $(GLS_FLAGS) +incdir+dv/unit/common --top-module tb_vz_ntt \
 	  -Mdir $(GLS_DIR)/obj -o Vtb_vz_ntt $(GLS_SRC)
 	$(GLS_DIR)/obj/Vtb_vz_ntt $(VL_RUN) +vec=$(NTT_VEC)
+
+# =============================================================================
+# Top-level case and reset check on the synthesized integrity unit
+# =============================================================================
+
+# The netlist comes from the unit flow with the unit kept as a module of its
+# own (VZ_KEEP_HIER), in a folder of its own, so the flat run of make synth
+# is left as it is. The top-level testbench reads the unit's timers in its
+# transfer trace, which the netlist does not have, so its copy prints zeros
+# there. The netlist takes the Cfg parameter that vz_top passes and ignores
+# it. The reset check runs in Icarus, whose flip-flops start at X.
+GLSI_DIR    = $(SYN_DIR)/gls-integrity
+GLSI_SYN    = $(GLSI_DIR)/syn
+GLSI_NET    = $(GLSI_SYN)/results/asap7/integrity/base/1_2_yosys.v
+GLSI_FLOW   = $(ORFS) DESIGN_CONFIG=$(abspath syn/unit/config.mk) WORK_HOME=$(GLSI_SYN) \
+              VZ_UNIT=integrity VZ_KEEP_HIER=1 NUM_CORES=2
+GLSI_RTL    = $(shell awk '/^-f/ { while ((getline f < $$2) > 0) print f; next } { print }' $(RTL_F))
+GLSI_SRC    = $(filter-out rtl/integrity/%,$(GLSI_RTL)) $(filter-out $(TB_DIR)/tb_vz_top.sv,$(TB_SRCS)) \
+              $(GLSI_DIR)/tb_vz_top.sv $(GLSI_DIR)/vz_integrity_gate.v $(GLSI_DIR)/cells.v \
+              $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v dv/gls/asap7_seq.v
+GLSI_CASE  ?= errors:flip_once 401
+IVERILOG   ?= iverilog
+VVP        ?= vvp
+
+$(GLSI_NET): $(GLSI_RTL) syn/unit/config.mk syn/blackbox.tcl syn/constraint.sdc
+	@mkdir -p $(GLSI_SYN)
+	$(GLSI_FLOW) clean_synth
+	ulimit -v $(SYN_MEM_KB); timeout $(SYN_TIME) $(GLSI_FLOW) $(GLSI_NET)
+
+gls-integrity: $(GLSI_NET)
+	@grep -q '^module vz_integrity(' $(GLSI_NET) \
+	  || { echo "gls-integrity: no module vz_integrity in $(GLSI_NET)"; exit 1; }
+	@rm -rf $(GLSI_DIR)/obj $(GLSI_DIR)/reset $(GLSI_DIR)/cases
+	@mkdir -p $(GLSI_DIR)/obj $(GLSI_DIR)/reset
+	awk '/^module vz_integrity\(/, /^endmodule/' $(GLSI_NET) \
+	  | sed 's/^module vz_integrity(/module vz_integrity #(parameter Cfg = 0) (/' > $(GLSI_DIR)/vz_integrity_gate.v
+	sed '/^primitive/,/^endprimitive/d' $(GLS_CELLS) > $(GLSI_DIR)/cells.v
+	sed 's/dut\.u_integrity\.timer_q\[[0-9]\]/32'"'"'d0/g' $(TB_DIR)/tb_vz_top.sv > $(GLSI_DIR)/tb_vz_top.sv
+	! grep -n 'u_integrity\.' $(GLSI_DIR)/tb_vz_top.sv
+
+	@echo "gls-integrity: reset from X in Icarus"
+	$(IVERILOG) -g2012 -o $(GLSI_DIR)/reset/tb.vvp -s tb_vz_integrity_reset dv/gls/tb_vz_integrity_reset.sv \
+	  $(GLSI_DIR)/vz_integrity_gate.v $(GLSI_DIR)/cells.v $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v \
+	  dv/gls/asap7_seq.v > $(GLSI_DIR)/reset/build.log 2>&1 || { tail -20 $(GLSI_DIR)/reset/build.log; exit 1; }
+	set -o pipefail; $(VVP) -n $(GLSI_DIR)/reset/tb.vvp | tee $(GLSI_DIR)/reset/sim.log
+	grep -q '^RESET RESULT: PASS' $(GLSI_DIR)/reset/sim.log
+
+	@echo "gls-integrity: top-level case $(GLSI_CASE)"
+	$(VERILATOR) $(VL_SIM) $(GLS_FLAGS) --top-module tb_vz_top -Mdir $(GLSI_DIR)/obj -o Vtb_vz_top \
+	  $(GLSI_SRC) > $(GLSI_DIR)/build.log 2>&1 || { tail -40 $(GLSI_DIR)/build.log; exit 1; }
+	PYTHON=$(PYTHON) SIM_ARGS="$(VL_RUN)" $(TB_DIR)/run_case.sh $(GLSI_DIR)/obj/Vtb_vz_top \
+	  $(GLSI_DIR)/cases $(GLSI_CASE)
 
 # =============================================================================
 # One multiplier lane, synthesis and floorplan
