@@ -111,6 +111,9 @@ The make targets are listed below. None of them is part of ``make ci``.
    * - ``make gls-bfly``
      - the NTT unit testbench with every butterfly replaced by the routed
        netlist of ``make pnr BLOCK=bfly``
+   * - ``make gls-integrity``
+     - a reset check from X in Icarus and one top-level case, each on the
+       integrity unit netlist of the unit flow
    * - ``make faultsim``
      - stuck-at fault simulation of the synthesized lane (see the Residue
        Check Fault Simulation datasheet)
@@ -710,6 +713,61 @@ table above.
 The seed read address and write data still reach 120 macros, which cover
 about 34,000 um², from one register each, so the layout must build buffer
 trees for these nets.
+
+Integrity Unit Netlist Simulation
+---------------------------------
+
+``make gls-integrity`` simulates the integrity unit as synthesized by the
+unit flow, in place of its RTL. The flow of ``make synth-unit
+UNIT=integrity`` is run again in its own folder (``build/syn/gls-integrity``)
+with ``VZ_KEEP_HIER=1``, which keeps the kept instance as a module of its own
+under its RTL name (``vz_integrity``) instead of flattening it into
+``vz_top``. The target runs that synthesis when the netlist is missing or
+older than the RTL, and stops with a message when the netlist has no
+``vz_integrity`` module. The netlist is never committed.
+
+The kept module holds 113,904 cells and 13,099 flip-flops (9,895
+``DFFHQx4`` and 3,204 ``DFFASRHQNx1``), against 113,313 cells in the flat
+run of the table above, where the constants that ``vz_top`` ties to the
+unit's inputs are propagated into it. Both simulations use the platform's
+combinational cell models and the flip-flop models of
+``dv/gls/asap7_seq.v``, without delays.
+
+The two checks of the target are listed below.
+
+.. list-table:: Integrity unit netlist checks (``make gls-integrity``)
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Check
+     - What is run
+     - Result
+   * - Reset from X
+     - Icarus Verilog 13 on the netlist alone, whose flip-flops have no
+       initial value and start at X. Every input is held at zero, reset is
+       asserted for 8 cycles and released, and the five outputs (537 bits)
+       are checked for X or Z at each of the next 6 cycles.
+     - passed, every output bit known and zero
+   * - Top-level case
+     - the top-level testbench with every other unit in RTL, built by
+       Verilator, case errors:flip_once (seed 401). A data word flipped
+       once in memory is seen only by the load checksum, which aborts the
+       first attempt, and the retry is clean.
+     - passed: completion with status OK after 2 attempts, cause
+       LOAD_CHECKSUM from the load engine on limb 1, retry and error
+       counters as the model expects, 884 memory beats matching, 7,131
+       cycles
+
+The reset check was also run once by hand without the reset pulse, to see
+that it can fail. It then reported X on four of the five outputs in every
+sampled cycle. That run is not part of the target.
+
+The top-level testbench reads the unit's four timers in its transfer trace,
+which the netlist does not have, so the target simulates a copy of the
+testbench that prints zeros in their place. The whole target took 59
+minutes of wall time on a machine with a load average of about 27, nearly
+all of it in the Verilator build (3.0 GiB peak), and the case took 3.5 s of
+processor time. No other top-level case was run on the netlist.
 
 Layout
 ======

@@ -99,6 +99,7 @@ measured-results table below, each with the target that produced it.
 | `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
 | `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
 | `make gls-bfly` | the NTT unit testbench with every butterfly replaced by the routed butterfly netlist | needs `make pnr BLOCK=bfly` first |
+| `make gls-integrity` | a reset check from X in Icarus and one top-level case, errors:flip_once, with the integrity unit replaced by its netlist from the unit flow | a unit synthesis and a second top-level testbench build |
 | `make model` | the Murphi models of the job lifecycle (Debian package `rumur`) | run time |
 
 ## Features
@@ -168,6 +169,7 @@ Each figure below names the make target that measured it.
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
+| Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model | | 254 cases: 254 passed, no known failures (`make test-top`); on the full scratchpad 4 cases: 3 passed, 1 known failure, vmu:key_beside_latency (`make test-top-full`) | `make test-top`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`) | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
