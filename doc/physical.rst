@@ -205,6 +205,11 @@ The arrays of the design and their implementation are listed below.
      - 64 x 97
      - 6,208
      - 2 x ``fakeregfile_64x64``
+   * - Constant beat buffer, per port
+     - load
+     - 16 x 521
+     - 8,336
+     - 12 x ``fakeregfile_32x46``
    * - Scratchpad bank, 128 of them
      - spad
      - 32,768 x 39
@@ -379,10 +384,14 @@ are in no row.
 
 The rows of the basis conversion unit and of its two lane blocks,
 ``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
-alone, which gave the same ``vz_bcu_mac`` figures as the first. The other
-rows come from the first run, and the automorphism row predates the change
-to its result buffer described below. The scratchpad row was measured on
-the present arbitration.
+alone, which gave the same ``vz_bcu_mac`` figures as the first. The rows of
+the load engine, the automorphism unit and the integrity unit come from a
+third run of those units alone, one at a time, after the changes to the
+load engine's write client and the automorphism unit's result buffer
+described below. The other rows come from the first run. The store row
+therefore belongs to the engine before it took up to sixteen STORE steps,
+since no run of the present engine has finished. The scratchpad row was
+measured on the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -459,14 +468,14 @@ the present arbitration.
      - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
    * - load
      - 1
-     - 385,542
-     - 54,661
-     - 8
-     - 32,768
-     - 56,732
-     - -1,313
-     - +764
-     - ``u_load.u_spadwr.rr_q[0]$_DFF_PN0_/QN`` to ``u_load.u_spadwr.desc_beat_o[451]$_DFF_PN0_/D``
+     - 450,408
+     - 60,077
+     - 56
+     - 103,424
+     - 68,384
+     - +393
+     - +1,528
+     - ``u_load.gen_port[1].u_port.skid_beat_o[3825]$_DFFE_PP_/Q`` to ``u_load.u_spadwr.spad_wr_req_o[1223]$_DFFE_PP_/D``
    * - store
      - 1
      - 662,069
@@ -509,14 +518,14 @@ the present arbitration.
      - ``u_vmu.in_valid_q$_DFF_PN0_/QN`` to ``u_vmu.gen_lane[0].u_lane/in_valid_i``
    * - aut
      - 1
-     - 468,238
-     - 54,946
+     - 463,364
+     - 54,948
      - 109
      - 160,448
-     - 68,976
-     - -400
-     - +1,196
-     - ``u_spad/wr_gnt_o[2]`` to ``u_aut.u_obuf.rd_ptr_q[4]$_DFFE_PN0P_/D``
+     - 68,743
+     - -2,002
+     - +1,015
+     - ``u_aut.u_obuf.count_q[1]$_DFF_PN0_/QN`` to ``u_aut.u_obuf.rd_ptr_q[0]$_DFFE_PN0P_/D``
    * - bcu
      - 1
      - 109,282
@@ -529,31 +538,33 @@ the present arbitration.
      - ``u_bcu.beat_d[5][22]$_DFF_P_/Q`` to ``u_bcu.gen_lane[0].u_mac/half_i[36]``
    * - integrity
      - 1
-     - 110,115
+     - 113,313
      - 13,099
      - 0
      - 0
-     - 13,955
-     - +1,069
+     - 14,196
+     - +1,083
      - +1,615
-     - ``u_vmu/busy_o[6]`` to ``u_integrity.retries_q[126]$_DFFE_PN0P_/D``
+     - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,258,275
-     - 914,429
-     - 507
-     - 2,115,456
-     - 1,871,706
-     - -1,313
-     - +764
+     - 14,321,465
+     - 919,847
+     - 555
+     - 2,186,112
+     - 1,883,366
+     - -2,002
+     - +1,013
      -
 
-The command processor, store engine, scratchpad, NTT, vector, conversion
-and integrity units and every repeated block meet 360 MHz at both corners
-before placement. The load engine and the automorphism unit miss at the slow
-corner, and the design totals carry the load engine's worst slack.
+The command processor, load and store engines, scratchpad, NTT, vector,
+conversion and integrity units and every repeated block meet 360 MHz at
+both corners before placement. The automorphism unit misses at the slow
+corner, and the design totals carry its worst slack.
 
-.. list-table:: Paths that miss 360 MHz at the slow corner (``make synth``)
+The paths that missed in the first run and their state are listed below.
+
+.. list-table:: Paths that missed 360 MHz at the slow corner in the first run (``make synth``)
    :header-rows: 1
    :widths: 12 12 40 36
 
@@ -566,14 +577,15 @@ corner, and the design totals carry the load engine's worst slack.
      - the write client's beat choice, which visited the four ports one
        after the other and took two beats from each against the classes
        left open by every earlier take, eight searches in series
-     - restructured in the RTL (see below) and not yet timed again
+     - restructured in the RTL (see below), +393 ps in the third run
    * - aut
      - -400 ps
      - scratchpad write grant into the output buffer's pop and RAM read,
        which enable the head and skid registers, the RAM macros and the
        read pointer; the net has 117 loads and is timed unbuffered
        (1,763 ps on one NOR2 cell)
-     - restructured in the RTL (see below) and not yet timed again
+     - restructured in the RTL (see below), -2,002 ps in the third run on
+       the RAM read enable
 
 The load engine's write client now forms, for every port and every class
 (eight bank groups and the descriptor port), the oldest buffered beat of
@@ -592,6 +604,13 @@ test-load`` and the top-level cases that load keys and descriptors pass on
 it. A formal equivalence check against the serial choice was started but
 did not complete (see Not Run).
 
+In the third run the load engine meets 360 MHz with +393 ps at the slow
+corner. Its worst path starts at a skid buffer register of port 1 and runs
+through the beat selects into a group queue of the write client. The engine
+now holds 450,408 cells and 56 macros, against 385,542 cells and 8 macros in
+the first run. The 48 new macros (``fakeregfile_32x46``) hold the constant
+beat buffers of the four ports (see Memories).
+
 The automorphism unit's result buffer has been restructured since that
 run. Its RAM read and the loads of its two 5,008-bit flop stages depended
 on the write grant of the same cycle, and the RAM read enable reaches every
@@ -601,14 +620,46 @@ the slot loads depend on registered state only. The grant drives the slot
 valid bits, the head pointer, the pop counters and the write sum's valid
 bit, and the first stage of the write sum tree loads every cycle. The
 buffer keeps its two wide stages, and ``make test-aut`` logs the same
-events in the same cycles as before the change. The unit has not been
-synthesized since, so its row and the run time below belong to the earlier
-buffer.
+events in the same cycles as before the change.
 
-Each run's Yosys wall time and peak memory are listed below. The runs
-added up to 184 minutes, two or three at a time beside test builds on a
-machine whose load average stayed between 10 and 24, and no run took more
-than 3.1 GiB.
+In the third run the grant no longer reaches the RAM, but the unit misses
+by -2,002 ps at the slow corner, with -125,899 ps over 119 failing
+endpoints, and its fast-corner slack fell from +1,196 to +1,015 ps. Every
+failing path starts at the buffer's entry count (``count_q``) and passes
+through the RAM read enable, which is formed by three cells from the count,
+the RAM output stage and the slots. The failing endpoints are listed below.
+
+.. list-table:: Failing endpoints of the automorphism unit at the slow corner (third run)
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Endpoint
+     - Count
+     - WC slack
+   * - read enables of the buffer's 109 ``fakeregfile_32x46`` macros
+     - 109
+     - -990 ps each
+   * - read pointer (``rd_ptr_q``)
+     - 5
+     - -2,002 to -1,713 ps
+   * - entry count (``count_q``)
+     - 5
+     - -1,931 to -1,659 ps
+
+The read enable drives 115 loads from one ``AOI21x1`` cell, which
+``repair_design`` cannot size up and, before placement, cannot buffer. That
+cell takes 3,490 ps with a 7.5 ns output slew, and the three cells in front
+of it take 178 ps. The path is therefore one of the unbuffered nets
+described below, and it is reported as measured.
+
+Each run's Yosys wall time and peak memory are listed below. The runs of
+the first ``make synth`` added up to 184 minutes, two or three at a time
+beside test builds on a machine whose load average stayed between 10 and
+24, and no run took more than 3.1 GiB. The third run made one
+``make synth-unit`` at a time beside other people's builds, with the load
+average between 10 and 29. The load engine's synthesis step after
+elaboration took 102 minutes at 62% of one core, and its whole
+``make synth-unit`` took 106 minutes, below the two-hour cap.
 
 .. list-table:: Run time and memory of each run (``make synth``)
    :header-rows: 1
@@ -624,7 +675,7 @@ than 3.1 GiB.
      - 30.0 min
      - 3.1 GiB
    * - load
-     - 43.5 min
+     - 43.5 min, 103.6 min in the third run
      - 3.1 GiB
    * - store
      - 25.1 min
@@ -639,10 +690,10 @@ than 3.1 GiB.
      - 8.4 min
      - 3.1 GiB
    * - aut
-     - 14.2 min
+     - 14.2 min, 11.5 min in the third run
      - 3.1 GiB
    * - integrity
-     - 5.8 min
+     - 5.8 min, 5.9 min in the third run
      - 3.1 GiB
 
 A later rerun of the store engine alone, made after the engine took up to
@@ -1153,9 +1204,12 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
-* Synthesis and timing of the automorphism unit since its result buffer
-  changed, of the load engine since its write client's beat choice
-  changed, and a second run of the units whose rows come from the first.
+* A completed synthesis and timing of the store engine since it took up
+  to sixteen STORE steps, and a second run of the command processor,
+  scratchpad, NTT and vector units and of the blocks whose rows come from
+  the first run.
+* Timing of the automorphism unit's result buffer with its read enable
+  buffered or duplicated.
 * Layout of the whole of ``vz_top``, which does not fit the machine's
   memory.
 * Layout of the vector lane, the conversion lane, the integrity unit and
@@ -1166,6 +1220,8 @@ The following were not run, and no figure above depends on them.
   timing of the units.
 * Simulation with delays, the fault case of the NTT unit testbench on a
   netlist, and equivalence checking of a netlist against the RTL.
+* Top-level cases on the integrity unit netlist other than
+  errors:flip_once, and netlist simulation of any other unit.
 * A completed equivalence proof of the load write client's beat choice
   against the serial one. With the age matrix built from free ranks, a
   counterexample to a one-bit change was found at once, but the proof of
