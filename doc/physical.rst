@@ -69,7 +69,9 @@ The flow settings are listed below.
      - slang (``SYNTH_HDL_FRONTEND``), ``SYNTH_ARGS = -noabc``, no adder map
    * - Hierarchy
      - flattened (``SYNTH_HIERARCHICAL = 0``), black boxes set after
-       elaboration by ``syn/blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``)
+       elaboration by ``syn/blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``);
+       ``VZ_KEEP_HIER = 1`` keeps the unit as a module of its own, for
+       ``make gls-integrity`` only
    * - Macros
      - fakeregfile and fakeram7 libraries and abstracts in
        ``ADDITIONAL_LIBS`` and ``ADDITIONAL_LEFS``
@@ -779,8 +781,8 @@ older than the RTL, and stops with a message when the netlist has no
 
 The kept module holds 113,904 cells and 13,099 flip-flops (9,895
 ``DFFHQx4`` and 3,204 ``DFFASRHQNx1``), against 113,313 cells in the flat
-run of the table above, where the constants that ``vz_top`` ties to the
-unit's inputs are propagated into it. Both simulations use the platform's
+run of the table above, which optimizes across the unit's ports. Both
+simulations use the platform's
 combinational cell models and the flip-flop models of
 ``dv/gls/asap7_seq.v``, without delays.
 
@@ -815,10 +817,11 @@ sampled cycle. That run is not part of the target.
 
 The top-level testbench reads the unit's four timers in its transfer trace,
 which the netlist does not have, so the target simulates a copy of the
-testbench that prints zeros in their place. The whole target took 59
-minutes of wall time on a machine with a load average of about 27, nearly
-all of it in the Verilator build (3.0 GiB peak), and the case took 3.5 s of
-processor time. No other top-level case was run on the netlist.
+testbench that prints zeros in their place. The netlist synthesis took 6
+minutes. With the netlist in place, the target took 59 minutes of wall time
+on a machine with a load average of about 27, nearly all of it in the
+Verilator build (3.0 GiB peak), and the case took 3.5 s of processor time.
+No other top-level case was run on the netlist.
 
 Layout
 ======
