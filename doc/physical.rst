@@ -387,13 +387,12 @@ are in no row.
 The rows of the basis conversion unit and of its two lane blocks,
 ``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
 alone, which gave the same ``vz_bcu_mac`` figures as the first. The rows of
-the load engine, the automorphism unit and the integrity unit come from a
-third run of those units alone, one at a time, after the changes to the
-load engine's write client and the automorphism unit's result buffer
-described below. The other rows come from the first run. The store row
-therefore belongs to the engine before it took up to sixteen STORE steps,
-since no run of the present engine has finished. The scratchpad row was
-measured on the present arbitration.
+the load and store engines, the automorphism unit and the integrity unit
+come from a third run of those units alone, one at a time, after the
+changes to the load engine's write client and the automorphism unit's
+result buffer described below, and with the store engine taking up to
+sixteen STORE steps. The other rows come from the first run. The
+scratchpad row was measured on the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -480,14 +479,14 @@ measured on the present arbitration.
      - ``u_load.gen_port[1].u_port.skid_beat_o[3825]$_DFFE_PP_/Q`` to ``u_load.u_spadwr.spad_wr_req_o[1223]$_DFFE_PP_/D``
    * - store
      - 1
-     - 662,069
-     - 118,288
-     - 0
-     - 0
-     - 91,637
-     - +472
-     - +1,361
-     - ``u_store.u_stepq.rd_ptr_q[0]$_DFFE_PN0P_/QN`` to ``u_cmd/unit_busy_i[63]``
+     - 688,049
+     - 118,683
+     - 9
+     - 13,248
+     - 95,918
+     - +585
+     - +1,413
+     - ``u_cmd/step_cmd_o[628]`` to ``u_store.u_steps.room_o[15]$_DFF_PN1_/D``
    * - spad
      - 1
      - 250,134
@@ -550,11 +549,11 @@ measured on the present arbitration.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,321,465
-     - 919,847
-     - 555
-     - 2,186,112
-     - 1,883,366
+     - 14,347,445
+     - 920,242
+     - 564
+     - 2,199,360
+     - 1,887,647
      - -2,002
      - +1,013
      -
@@ -680,7 +679,7 @@ elaboration took 102 minutes at 62% of one core, and its whole
      - 43.5 min, 103.6 min in the third run
      - 3.1 GiB
    * - store
-     - 25.1 min
+     - 25.1 min, 19.3 min in the third run
      - 3.1 GiB
    * - spad
      - 9.4 min
@@ -698,13 +697,16 @@ elaboration took 102 minutes at 62% of one core, and its whole
      - 5.8 min, 5.9 min in the third run
      - 3.1 GiB
 
-A later rerun of the store engine alone, made after the engine took up to
+A rerun of the store engine alone, made after the engine took up to
 sixteen STORE steps, did not complete. On a machine whose load average
 stayed near 23, its technology mapping (ABC) took 110.6 minutes of wall
 time, and the run was stopped by the two-hour cap in the steps after
-mapping, at a peak of 3.1 GiB. The store row above therefore still
-belongs to the engine before that change, and the load and automorphism
-units have not been run again since their changes.
+mapping, at a peak of 3.1 GiB. In the third run, with the load average
+near 8, ABC took 15 minutes at a full core, and the whole
+``make synth-unit`` took 22 minutes. The engine now meets 360 MHz with
++585 ps at the slow corner, on the path from the command processor's step
+command into the step records' room flags. Its 9 macros
+(``fakeregfile_32x46``) hold the step records.
 
 The conversion unit took four attempts. The first kept the 64
 reduction lanes (``vz_bcu_reduce``, eleven 16x16 multipliers each, about
@@ -1207,8 +1209,7 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
-* A completed synthesis and timing of the store engine since it took up
-  to sixteen STORE steps, and a second run of the command processor,
+* A second run of the command processor,
   scratchpad, NTT and vector units and of the blocks whose rows come from
   the first run.
 * Timing of the automorphism unit's result buffer with its read enable

@@ -164,8 +164,8 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -2,002 ps (automorphism unit, its result buffer's RAM read enable, 115 loads unbuffered); load engine +393 ps after its write client change; every other unit and block +296 ps or more; BC +1,013 ps; store engine measured before it took several STORE steps | `make synth`, `make synth-unit` (load, aut, integrity) |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,321,465 cells, 919,847 flip-flops, 555 macros of 2,186,112 bits, with the store engine before it took several STORE steps | `make synth`, `make synth-unit` (load, aut, integrity) |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -2,002 ps (automorphism unit, its result buffer's RAM read enable, 115 loads unbuffered); load engine +393 ps after its write client change, store engine +585 ps with up to sixteen STORE steps; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,347,445 cells, 920,242 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
@@ -291,10 +291,8 @@ with its reason.
   from one AOI21x1 cell, which the flow neither buffers nor sizes up
   before placement. The load engine, which missed by -1,313 ps before its
   write client's beat choice was rebuilt from per-port class heads, now
-  meets it with +393 ps. The store engine has not been synthesized to the
-  end since it took several STORE steps. A rerun was stopped by the
-  two-hour cap after 110.6 minutes of technology mapping on a loaded
-  machine, and a second one was stopped by hand (see the datasheet).
+  meets it with +393 ps, and the store engine with up to sixteen STORE
+  steps meets it with +585 ps.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
