@@ -658,7 +658,7 @@ the first ``make synth`` added up to 184 minutes, two or three at a time
 beside test builds on a machine whose load average stayed between 10 and
 24, and no run took more than 3.1 GiB. The third run made one
 ``make synth-unit`` at a time beside other people's builds, with the load
-average between 10 and 29. The load engine's synthesis step after
+average between 7 and 29. The load engine's synthesis step after
 elaboration took 102 minutes at 62% of one core, and its whole
 ``make synth-unit`` took 106 minutes, below the two-hour cap.
 
