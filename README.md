@@ -99,6 +99,7 @@ measured-results table below, each with the target that produced it.
 | `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
 | `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
 | `make gls-bfly` | the NTT unit testbench with every butterfly replaced by the routed butterfly netlist | needs `make pnr BLOCK=bfly` first |
+| `make gls-integrity` | a reset check from X in Icarus and one top-level case, errors:flip_once, with the integrity unit replaced by its netlist from the unit flow | a unit synthesis and a second top-level testbench build |
 | `make model` | the Murphi models of the job lifecycle (Debian package `rumur`) | run time |
 
 ## Features
@@ -166,12 +167,13 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -1,313 ps (load engine) and -400 ps (automorphism unit, before its result buffer change, not measured since); every other unit and block +296 ps or more; BC +764 ps; store engine measured before it took several STORE steps | `make synth` |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,258,275 cells, 914,429 flip-flops, 507 macros of 2,115,456 bits | `make synth` |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -2,002 ps (automorphism unit, its result buffer's RAM read enable, 115 loads unbuffered); load engine +393 ps after its write client change, store engine +585 ps with up to sixteen STORE steps; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,347,445 cells, 920,242 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
+| Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model | | 254 cases: 254 passed, no known failures (`make test-top`); on the full scratchpad 4 cases: 3 passed, 1 known failure, vmu:key_beside_latency (`make test-top-full`) | `make test-top`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
@@ -275,20 +277,19 @@ with its reason.
   measured on the present tree. The store fence point at the issue stage
   (`c_store_fence_held`) is listed as a known miss, because the step
   records hold a fenced job's steps before they reach it.
-* The load engine missed 360 MHz at the slow corner before placement by
-  -1,313 ps (`make synth`, doc/physical.rst) in its write client's beat
-  choice, which visited the ports and their two takes one after the other.
-  The choice is now formed from per-port class heads, with only the open
-  classes passed from port to port, but the unit has not been synthesized
-  again. The longest-waiting comparison of the four ports' heads of every
-  group (6-bit waits) now sits in front of that choice, beside the heads'
-  age order, and has not been synthesized either. The automorphism unit missed by -400 ps from the scratchpad write
-  grant into its result buffer. Its buffer now reads the RAM and loads its
-  slots from registered state only, but the unit has not been synthesized
-  again, and neither has the store engine since it took several STORE
-  steps. A rerun of the store engine alone was stopped by the two-hour cap
-  of `make synth-unit` after 110.6 minutes of technology mapping on a
-  loaded machine.
+* The automorphism unit misses 360 MHz at the slow corner before placement
+  by -2,002 ps (`make synth-unit UNIT=aut`, Physical Design Datasheet,
+  section Unit Synthesis and Timing). The RAM read enable of its result
+  buffer is three cells from the buffer's count and output registers, but
+  it drives 115 loads (the buffer's 109 macros and its pointer and count)
+  from one AOI21x1 cell, which the flow neither buffers nor sizes up
+  before placement. The load engine, which missed by -1,313 ps before its
+  write client's beat choice was rebuilt from per-port class heads, now
+  meets it with +393 ps, and the store engine with up to sixteen STORE
+  steps meets it with +585 ps. Both were synthesized before the write
+  client and the store's read scheduler took the longest-waiting beat of
+  each group, and that comparison, which sits in front of the load write
+  client's choice, has not been synthesized.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
