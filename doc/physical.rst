@@ -612,6 +612,13 @@ now holds 450,408 cells and 56 macros, against 385,542 cells and 8 macros in
 the first run. The 48 new macros (``fakeregfile_32x46``) hold the constant
 beat buffers of the four ports (see Memories).
 
+The load and store rows of the third run predate the longest-waiting
+order of the transfer clients. The load write client now compares a 6-bit
+wait count of the four ports' heads in every group in front of its choice,
+and the store read scheduler refills each group from a 4x4 age matrix of
+its port offers. Neither unit has been synthesized since, so their slack
+with that logic is not measured.
+
 The automorphism unit's result buffer has been restructured since that
 run. Its RAM read and the loads of its two 5,008-bit flop stages depended
 on the write grant of the same cycle, and the RAM read enable reaches every
