@@ -41,6 +41,13 @@ then
   exit 0
 fi
 
+# test vectors of the tree's unit builds, which do not depend on the RTL
+for vec in "$root"/build/*/vec; do
+  [ -d "$vec" ] || continue
+  unit_dir="$work/build/$(basename "$(dirname "$vec")")"
+  mkdir -p "$unit_dir" && cp -a "$vec" "$unit_dir/"
+done
+
 # run the named test on the copy; the testbench decides, not the clock
 # one core per row; the rows share the tree's compiler cache, so a row
 # recompiles only what its change touches
