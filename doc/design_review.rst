@@ -316,7 +316,7 @@ part in the change worked cases through it.
      - ``make test-top-full`` (vmu:key_abort_full, an abort with every
        port's window full and its retry; vmu:key_beside_latency, a
        descriptor fetch and another job's LOAD during a key stream, whose
-       worst LOAD burst of 1,079 cycles misses the case's 1,024-cycle bound
+       worst LOAD burst of 1,557 cycles misses the case's 1,024-cycle bound
        and is a known failure; vmu:const_port3_full, a constant block beside
        a LOAD with port 3's trackers full), ``make formal`` (key_window: no
        burst past releases plus the ring, at most 24 bursts per port)
