@@ -67,31 +67,49 @@ ends with one line `ci: N passed, N failed`:
 | `elab` | Yosys elaboration of every unit: no latch, loop, undriven or multiply driven net |
 | `test-common` to `test-bcu`, `test-regs` | the unit testbenches, and the register header against the datasheet |
 | `test-top` | the top-level cases of `dv/tests/cases/top.list` against the reference model |
-| `mutants` | every row of `dv/mutants/mutants.tsv` against the unit suite named in its row |
+| `mutants-ci` | the CI set of 30 rows of `dv/mutants/mutants.tsv`, each against the one test named in its row |
 
-Each mutant row is built on one core, and the rows share a compiler cache
-with the unit suites, so a row recompiles only the C++ that its change
-touches. A row counts as killed only when its test fails; a build error or
-the wall-clock limit of the runner counts as a failure of the check.
+A unit testbench runs one of its tests alone with `UNIT_TEST=name` (for
+example `make test-load UNIT_TEST=abort_skid`). The testbenches of the
+common library, multiplier, NTT, command processor, load and store engines,
+vector and automorphism units build their C++ at `-O0`, because their build
+takes longer than their suite runs; the scratchpad, integrity and
+conversion testbenches keep Verilator's `-Os`. Each mutant row builds on one
+core at its unit's level and shares the compiler cache of the unit suites,
+so it recompiles only the C++ that its change touches. A row counts as
+killed only when its test fails; a build error or the wall-clock limit of
+the runner counts as a failure of the check.
 
-On two cores (`taskset -c 0,1 bash .ci/run`, with other builds on the
-machine's other cores) lint, elaboration and the unit suites took 23
-minutes, `test-top` 30 minutes (11 of them for the testbench build), and the
-mutant rows about 85 seconds of one core each, so the whole run takes about
-110 minutes there, against a target of 50 (see known issues). That run was
-stopped in its mutant rows. On six cores (`taskset -c 2-7`) the whole run took 48 minutes and 199
-CPU-minutes.
+The top-level list in CI keeps at least one case of every feature, error
+cause, reset case and corner case of the requirements. The random mixed
+programs, the sweeps at 2^16, the throughput cases and most transfer-share
+cases are in `dv/tests/cases/top_long.list` and run in `make test-top-long`
+outside CI.
+
+The time of `.ci/run` was measured on two cores with
+`taskset -c 0,1 bash .ci/run` in a fresh clone, with an empty HOME and an
+empty compiler cache (ccache and the Python packages were already installed,
+so their download is not included). The last run took 47.9 minutes: lint
+and elaboration side by side 3.0 minutes, the unit suites 12.0, `test-top`
+18.5 (8.8 of them for the testbench build) and `mutants-ci` 14.4. The run
+before it, with 49 more top-level cases in CI and the unit test vectors
+built again by every mutant row, took 46.1 minutes. Both miss the target of
+45 minutes (see known issues). A run on all eight cores of the machine was
+started beside the first and stopped, so that figure is not measured on the
+present tree.
 
 The following targets run outside CI. Their last results are in the
 measured-results table below, each with the target that produced it.
 
 | Target | What it runs | Why it is outside CI |
 |---|---|---|
+| `make test-top-long` | the longer top-level cases on the reduced scratchpad (`dv/tests/cases/top_long.list`) | run time |
+| `make mutants` | every row of the mutant table against the test named in its row | run time |
 | `make test-top-full` | top-level cases on the full 16 MiB scratchpad (`dv/tests/cases/top_full.list`) | needs a second testbench build |
 | `make formal` | SymbiYosys proofs and their SVA simulations (`doc/formal.rst`) | proof time |
 | `make mutants-eqy` | equivalence proofs of the mutant rows listed in `dv/mutants/equivalent.tsv` | proof time |
 | `make mutants-eqy-controls` | the same proofs on a control copy with a real change per row, each of which must fail (`dv/mutants/eqy/controls.tsv`) | proof time |
-| `make coverage` | unit suites and `test-top` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
+| `make coverage` | unit suites, `test-top` and `test-top-long` with line, branch and cover-point coverage (`doc/coverage.rst`) | two coverage builds of the top-level testbench |
 | `make perf-ntt24` | 24 resident limbs at 2^16 on the full scratchpad | run time |
 | `make perf-keyswitch` | read-port use of the key inner product at a fixed 200-cycle read latency and at latencies drawn up to 200 cycles, with a per-port table of how the cycles were spent | run time |
 | `make test-keyswitch` | the 24-limb key switch at 2^16 as the six tile jobs of the Interface Datasheet's slot plan, and a key switch of two 12-limb digits in one job | run time |
@@ -158,25 +176,25 @@ Each figure below names the make target that measured it.
 |---|---|---|---|
 | NTT butterflies per cycle, 2^16 forward and inverse over 24 resident limbs, every check on | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles | `make perf-ntt24` |
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 178.7 and store 179.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
-| Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.82 per yielded cycle; 8.00 and 8.02 beats per yield, fewest 8 and 4; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
-| 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 97.1% and 99.6% | `make test-top` |
+| Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.97 per yielded cycle; 8.00 and 8.01 beats per yield, fewest 8 and 6; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
+| 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 95.8% and 99.7% | `make test-top-long` |
 | Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 84.8%, 94.0% and 96.7% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, vmu:perf_d1 a known failure); 86.9%, 98.8% and 98.4% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
-| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 246 cycles; LOAD bursts mean 499 to 545, worst 1,079 cycles (vmu:key_beside_latency, a known failure) | vmu:key_beside_latency (`make test-top-full`) |
+| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 246 cycles; LOAD bursts mean 421 to 658, worst 1,557 cycles (vmu:key_beside_latency, a known failure); 499 to 545 and worst 1,079 before the transfer clients took the longest-waiting beat first | vmu:key_beside_latency (`make test-top-full`) |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -2,002 ps (automorphism unit, its result buffer's RAM read enable, 115 loads unbuffered); load engine +393 ps after its write client change, store engine +585 ps with up to sixteen STORE steps; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC -2,002 ps (automorphism unit, its result buffer's RAM read enable, 115 loads unbuffered); load engine +393 ps after its write client change and store engine +585 ps with up to sixteen STORE steps, both measured before their transfer clients took the longest-waiting beat of each group; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,347,445 cells, 920,242 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
-| Top-level cases against the reference model | | 254 cases: 254 passed, no known failures (`make test-top`); on the full scratchpad 4 cases: 3 passed, 1 known failure, vmu:key_beside_latency (`make test-top-full`) | `make test-top`, `make test-top-full` |
+| Top-level cases against the reference model | | `make test-top` (CI): 164 cases, 164 passed, no known failures (`.ci/run` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
@@ -184,7 +202,7 @@ The `make perf-ntt24` figures were measured on the present design, with the
 vector, automorphism and basis conversion units connected as compute clients,
 by running both cases of the target (perf:ntt24 and perf:ntt24_load_store on
 the full 16 MiB scratchpad). The 2^13 ratios come from perf:ntt_load_store
-and perf:ntt_store in the same run of the top-level cases as the count above.
+and perf:ntt_store in the run of `make test-top-long` counted above.
 The vector, automorphism and conversion figures come from their unit
 testbenches with no refused grants.
 
@@ -193,18 +211,15 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* `.ci/run` takes about 110 minutes on two cores, against a target of 50.
-  The unit suites and `test-top` alone take 53 minutes there, and each of
-  the mutant rows rebuilds its unit testbench on one core. The shared
-  compiler cache serves about 83% of the mutant rows' compiles, but a row
-  whose change moves code between Verilator's output groups recompiles
-  nearly all of them (a command-processor row, 18 of 21 files, with or
-  without module inlining). Building at -O0 halves the compile time of a
-  unit testbench but runs the longest suites (test-spad, test-bcu) four to
-  five times slower. Moving the slowest top-level cases out of CI would save
-  a few minutes only, so none were moved. The table now has 123 rows, so
-  the two-core figure is larger; a run on six cores of a loaded machine
-  took 49 minutes.
+* `.ci/run` takes 46.1 to 47.9 minutes on two cores against a target of 45
+  (two runs, see Use). Before the CI set of mutants, the single-test rows,
+  the unit optimization levels and the shorter top-level list it took about
+  110 minutes. The largest parts left are the top-level testbench build
+  (7 to 9 minutes), the scratchpad, NTT and command-processor suites, the
+  NTT unit's vector generation (46 seconds of one core) and mutant rows
+  whose one-line change moves code between Verilator's output groups, so
+  that the compiler cache serves few of their files (the scratchpad row
+  M92 rebuilds for 2.5 minutes).
 * The key inner product with one digit misses its read-port target at a
   fixed 200-cycle read latency by a little: 84.8% of the cycles against 85%
   (`make perf-keyswitch`, known failure vmu:perf_d1), while two and three
@@ -230,10 +245,12 @@ with its reason.
 * Because the key stream now keeps its window of 24 bursts per port in
   memory for most of the key inner product, another job's LOAD bursts wait
   longer behind key bursts that the memory model picks at random. At a
-  fixed 200-cycle latency their mean from AR to last beat is 499 to 545
-  cycles, but two bursts take 1,058 and 1,079 cycles against the bound of
-  1,024 (known failure vmu:key_beside_latency). With 128 slots the worst was
-  904 cycles.
+  fixed 200-cycle latency their mean from AR to last beat is 421 to 658
+  cycles, and bursts in three of the four limbs take 1,049 to 1,557 cycles
+  against the bound of 1,024 (known failure vmu:key_beside_latency). Before
+  the transfer clients took the longest-waiting beat of each group first the
+  worst was 1,079 cycles, and with 128 landing slots 904 cycles. Why the
+  beat order lengthens these waits has not been analysed.
 * Of the mutant rows added for the load engine's key, constant and burst
   logic, M105 to M116 were run against `test-load` on the design with 128
   landing slots. All are killed except M107 (reset value of the constant
@@ -252,10 +269,10 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* M100 of the scratchpad side arbiter, M124 of the store engine's
-  move window and M136 and M137 of the store's read scheduler (extra loop
-  passes one past a vector) look equivalent on reading but have no eqy
-  proof, and are listed in `dv/mutants/known_survivors.tsv`.
+* M100 of the scratchpad side arbiter, and M136 and M137 of the store's
+  read scheduler (extra loop passes one port past a vector), look
+  equivalent on reading but have no eqy proof, and are listed in
+  `dv/mutants/known_survivors.tsv`.
 * Mutant M88 of the load engine's write client survives `test-load` and
   is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
   which the ports after the first are visited, which no test compares
@@ -264,6 +281,17 @@ with its reason.
   are listed in `dv/mutants/known_survivors.tsv`. All three look equivalent
   on reading but have no eqy proof. M124 adds a pass one past the last job
   to the turn-wait window, whose writes are dropped.
+* The top-level cases of transfer beat waits beside partial-request compute
+  forms (xfer:group_hold_bcu, xfer:group_hold_vmu and xfer:group_hold_aut)
+  never saw a wait above seven cycles, on the design before the hold rule
+  as well. Every burst covers all eight bank groups and the skew moves the
+  compute requests between halves every cycle or two, so a top-level case
+  could not keep beats falling into one group. The single-group hold is
+  checked by the scratchpad, load and store unit testbenches and by the
+  arbiter proof.
+* `make gls-bfly` copies the NTT unit testbench without its fault case.
+  The testbench now counts its expected error events per test, so the
+  target's edit of the copy changed, and the target has not been run since.
 * The store retry fence proof (`make formal`, store_fence:fence) checks the
   issue stage and limb tracking with address generation and the ports left
   free, and has no simulation run of its harness. That a port presents an
@@ -283,7 +311,11 @@ with its reason.
   buffer is three cells from the buffer's count and output registers, but
   it drives 115 loads (the buffer's 109 macros and its pointer and count)
   from one AOI21x1 cell, which the flow neither buffers nor sizes up
-  before placement. The load engine, which missed by -1,313 ps before its
+  before placement. This is the unit's second timing attempt: the first
+  missed by -400 ps from the write grant into the buffer, and the buffer
+  change that removed that path left this net. A buffer tree at placement,
+  or a read enable formed from replicated registers one cycle ahead, would
+  remove it; neither has been tried. The load engine, which missed by -1,313 ps before its
   write client's beat choice was rebuilt from per-port class heads, now
   meets it with +393 ps, and the store engine with up to sixteen STORE
   steps meets it with +585 ps. Both were synthesized before the write
