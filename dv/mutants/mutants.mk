@@ -10,11 +10,9 @@ MUTANT_OPT   ?=
 
 .PHONY: mutants mutants-ci
 
-# the rows of the units in enabled.txt, and of those the CI set
-MUTANT_ROWS_ALL = awk -F'\t' 'NR == FNR { on[$$1] = 1; next } FNR > 1 && on[$$2] { print $$1 }' \
-                    dv/mutants/enabled.txt $(MUTANT_TABLE)
-MUTANT_ROWS_CI  = awk -F'\t' 'NR == FNR { on[$$1] = 1; next } FNR > 1 && on[$$2] && $$9 == "yes" { print $$1 }' \
-                    dv/mutants/enabled.txt $(MUTANT_TABLE)
+# the rows of the units in enabled.txt that also meet condition $(1)
+mutant_rows = awk -F'\t' 'NR == FNR { on[$$1] = 1; next } FNR > 1 && on[$$2] $(1) { print $$1 }' \
+                dv/mutants/enabled.txt $(MUTANT_TABLE)
 
 # run the rows that $(1) lists into results file $(2), then count the verdicts;
 # listed survivors count as known issues only where $(3) is yes
@@ -45,8 +43,8 @@ endef
 
 # every row, outside CI; listed survivors are reported as known issues
 mutants:
-	$(call run_mutant_rows,$(MUTANT_ROWS_ALL),$(BUILD)/mutants/results.txt,yes)
+	$(call run_mutant_rows,$(call mutant_rows,),$(BUILD)/mutants/results.txt,yes)
 
 # the CI set, where a listed survivor fails the run like any other
 mutants-ci:
-	$(call run_mutant_rows,$(MUTANT_ROWS_CI),$(BUILD)/mutants/results_ci.txt,no)
+	$(call run_mutant_rows,$(call mutant_rows,&& $$9 == "yes"),$(BUILD)/mutants/results_ci.txt,no)

@@ -41,12 +41,11 @@ then
   exit 0
 fi
 
-# test vectors of the tree's unit builds, which do not depend on the RTL
-for vec in "$root"/build/*/vec; do
-  [ -d "$vec" ] || continue
-  unit_dir="$work/build/$(basename "$(dirname "$vec")")"
-  mkdir -p "$unit_dir" && cp -a "$vec" "$unit_dir/"
-done
+# test vectors of the tree's build of this unit, which do not depend on the RTL
+vec="$root/build/${target#test-}/vec"
+if [ -d "$vec" ]; then
+  mkdir -p "$work/build/${target#test-}" && cp -a "$vec" "$work/build/${target#test-}/"
+fi
 
 # run the named test on the copy; the testbench decides, not the clock
 # one core per row; the rows share the tree's compiler cache, so a row
