@@ -1744,16 +1744,40 @@ resource.
    * - Where requests meet
      - Outcome
    * - two jobs writing one memory address
-     - order free; each job writes only inside its own window
-   * - a LOAD of one job and a STORE of another on one address
-     - order free
+     - order free, except that the writes of a job with WAIT_PREV land after
+       every write of the earlier jobs of its queue that did not retire with
+       cause DRAIN_TIMEOUT; each job writes only inside its own window
+   * - a LOAD, key stream or constant block of one job and a STORE of
+       another on one address
+     - order free, except that a job with WAIT_PREV reads the data written
+       by the earlier jobs of its queue
+   * - a job's own LOAD extent, key material or constant block and its write
+       window
+     - not allowed; the descriptor fails validation (rules 14 and 17)
    * - steps of one job with no declared dependency on one slot
      - order free, within the job's region only
+   * - jobs on one scratchpad page
+     - a page is given to no other job before its job has completed or
+       retired; a step that reads words that no earlier step of its attempt
+       wrote gets unspecified data, also after a retry
    * - two STORE steps of one job with no declared dependency on one address
-     - order free
+     - order free; a STORE chained on another writes each limb after the
+       producer's limb, which finishes only at its last OKAY
    * - writes of an aborted attempt and of its retry on one address
      - the retry's bursts are presented only after every write of the
        aborted attempt has been acknowledged, so the retry's data lands last
+   * - reads of an aborted attempt and the retry or a later owner of its
+       region
+     - read data that returns after the abort is discarded and never
+       written into the scratchpad
+   * - a job's writes and its completion record
+     - the record is presented only after every write of the job has been
+       acknowledged, so software that reads it finds the job's data in memory
+   * - an uncorrected error and the completion of its job
+     - an error taken in or before the cycle in which the job would complete
+       aborts it; every check of a limb passes before the limb finishes and
+       every B is taken before the job completes, so no error of the attempt
+       follows its completion
    * - STORE steps of several jobs
      - ready steps are served in rotation, one limb at a time; a step that
        waits for its producer delays no other step (section `Store steps`_)
@@ -1771,7 +1795,8 @@ resource.
        and CR_TAIL advancing by one, and fullness in the next cycle is
        computed from the new values
    * - modulus or seed table written while a job uses the modulus
-     - not allowed; results of that job are unspecified
+     - not allowed; results of that job are unspecified. The entries of other
+       moduli may be written at any time and do not change running jobs
    * - QUEUE_FAILED cleared while a WAIT_PREV job waits
      - the bit is sampled when the job's predecessors have all retired
    * - scratchpad clients on one bank in one cycle
@@ -1780,6 +1805,8 @@ resource.
        it; once a beat has lost seven cycles the side yields to the transfer
        client for a share of eight beats, holding back requests that fill
        the side or use that beat's group (section `Scratchpad clients`_)
+   * - a scrub write-back and a client write of one word
+     - the client's word is kept (section `Scratchpad regions`_)
    * - error events of several units in one cycle
      - all are taken; the one from the lowest unit number is the cause
        reported
