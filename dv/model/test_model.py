@@ -12,7 +12,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from vzmodel import arith, desc, engine, ntt, spec, vmu  # noqa: E402
-from vzmodel.case import Case  # noqa: E402
+from vzmodel.case import Case, ModelError  # noqa: E402
 from test_aut_bcu import *  # noqa: E402,F401,F403
 
 Q_2_17 = 0xFFF00001
@@ -729,6 +729,30 @@ def test_fresh_region_transform():
     job.ntt(1, 0, 0, 1, 2)
     out = engine.Model(case).run()
     assert _record_of(out)[:2] == (spec.ST_OK, 1)
+
+
+def test_constant_block_in_another_window_is_unordered():
+    # a constant block read by one job and stored over by a job of another
+    # queue has no fixed outcome, like a LOAD extent
+    case = Case("t", 9)
+    for index, q in enumerate(arith.ntt_primes(12, 1)):
+        case.modulus(index, q)
+    src = case.limbs(12, [0])
+    out = case.out_limbs(12, [0])
+    other = case.limbs(12, [0])
+    block = vmu.const_block(case, [0], 12)
+    reader = case.queue(0).job(log_n=12, region_slots=2, window=Case.window_of(out))
+    load = reader.load(src, slot=0)
+    step = vmu.mulc(reader, block, 0, 1, producer=load)
+    reader.store(out, slot=1, producer=step)
+    over = case.out_limbs(12, [0], addr=block.addr)
+    writer = case.queue(1).job(log_n=12, region_slots=1, window=Case.window_of(over))
+    writer.store(over, slot=0, producer=writer.load(other, slot=0))
+    try:
+        engine.Model(case).run()
+    except ModelError:
+        return
+    raise AssertionError("constant block under another job's window accepted")
 
 
 # -----------------------------------------------------------------------------

@@ -339,7 +339,13 @@ def rule21(context):
     return any(step.has_producer and not step.sync_whole for step, _ in _bcu_steps(context))
 
 
+def const_reads(step, log_n):
+    f = Fields(step)
+    return (f.const_addr, f.const_addr + block_bytes(f.words))
+
+
 units.register_step(BCU_OPS, run, reserved)
+units.register_reads(BCU_OPS, const_reads)
 units.register_rule(15, rule15)
 units.register_rule(17, rule17)
 units.register_rule(19, rule19)

@@ -738,8 +738,18 @@ class Model:
         for queue in self.case.queues.values():
             for index, job in enumerate(queue.jobs):
                 header = desc.Header(job.words())
-                reads = [desc.Step(s, header.record(s)).extent for s in range(min(header.step_count, 15))
-                         if desc.Step(s, header.record(s)).opcode == spec.OP_LOAD]
+                # key material and constant blocks are read like a LOAD, and
+                # only by a job that passes validation
+                streams = validate(header, self.moduli, self.spad_words) == 0
+                reads = []
+                for s in range(min(header.step_count, 15)):
+                    step = desc.Step(s, header.record(s))
+                    if step.opcode == spec.OP_LOAD:
+                        reads.append(step.extent)
+                    elif streams:
+                        stream = units.memory_reads(step, header.log_n)
+                        if stream is not None:
+                            reads.append(stream)
                 entries.append((queue.qid, index, job.wait_prev, header.window, reads))
         for a in range(len(entries)):
             for b in range(a + 1, len(entries)):

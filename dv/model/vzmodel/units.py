@@ -11,6 +11,10 @@ RESERVED = {}
 # rule number -> checks(context), each true when the descriptor fails the rule
 RULES = {}
 
+# opcode -> reads(step, log_n), the memory range of key material or a
+# constant block that the step streams, or None
+READS = {}
+
 
 def register_step(opcodes, handler, reserved):
     for opcode in opcodes:
@@ -20,6 +24,16 @@ def register_step(opcodes, handler, reserved):
 
 def register_rule(number, check):
     RULES.setdefault(number, []).append(check)
+
+
+def register_reads(opcodes, reads):
+    for opcode in opcodes:
+        READS[opcode] = reads
+
+
+def memory_reads(step, log_n):
+    reads = READS.get(step.opcode)
+    return reads(step, log_n) if reads else None
 
 
 class Context:

@@ -493,7 +493,13 @@ def run(attempt, step):
         _result(attempt, f.slot_out + limb, out)
 
 
+def source_reads(step, log_n):
+    f = Fields(step)
+    return f.source_extent(log_n) if f.opcode in WITH_SOURCE else None
+
+
 units.register_step(spec.OPS_VMU, run, reserved)
+units.register_reads(spec.OPS_VMU, source_reads)
 units.register_rule(15, rule15)
 units.register_rule(16, rule16)
 units.register_rule(17, rule17)
