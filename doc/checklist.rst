@@ -431,7 +431,7 @@ reported is listed below.
    * - Read error and checksum mismatch on one fetch count as DESC_READ
      - errors:desc_read_and_checksum
    * - Events of several units in one cycle: lowest unit number reported
-     - test-integrity (first error wins)
+     - test-integrity (first_error)
 
 Ordering rules
 ==============
@@ -449,12 +449,16 @@ admission, retirement and abort are listed below.
    * - Jobs retire in ring order within a queue
      - Steps and progress
      - every case with several jobs in a queue (records compared in order)
-   * - Record acknowledged, then CR_TAIL, then DR_HEAD and CPL
+   * - CR_TAIL and DR_HEAD advance only on the record's OKAY, at one edge
      - Steps and progress
-     - errors:cpl_tail_okay
+     - errors:cpl_tail_okay (both stay until the OKAY); the common edge is
+       not checked, because the host reads the two registers over APB
    * - At most one completion record outstanding per queue
      - Descriptor and completion traffic
      - every case (memory model)
+   * - A completion record only after every write of its job is acknowledged
+     - Ordering
+     - ordering:cpl_after_writes
    * - Completion ring full stops retiring, jobs still run
      - Ordering
      - queues:ring_full, queues:ring_full_others
@@ -463,10 +467,22 @@ admission, retirement and abort are listed below.
      - test-cmd (interrupt and register cycles)
    * - DR_TAIL written while the queue runs
      - Ordering
-     - queues:multi, stress:ring_wrap
+     - stress:ring_wrap (descriptors written into reused entries before
+       their doorbell), queues:multi
+   * - Descriptor written between DR_HEAD and DR_TAIL
+     - Ordering
+     - not checked: not allowed
+   * - Ring base or size refused while the queue is enabled or holds a job
+     - Ordering
+     - queues:disabled
    * - WAIT_PREV admitted after every earlier job retired
      - Admission and regions
      - queues:wait_prev, queues:multi
+   * - A WAIT_PREV job reads and overwrites the data of the earlier jobs of
+       its queue
+     - Ordering
+     - queues:wait_prev (reads), ordering:wait_prev_overwrite (a write of the
+       earlier job that lands only with its late B)
    * - QUEUE_FAILED sampled when the predecessors have retired
      - Admission and regions, Ordering
      - queues:failed_clear_early, queues:dependency_chain
@@ -478,13 +494,24 @@ admission, retirement and abort are listed below.
      - queues:ring_full_others, test-cmd
    * - Steps dispatched in order, limb sync, SYNC_WHOLE and BARRIER
      - Steps and progress
-     - every case, errors:region (barrier), queues:wdog_queued
+     - every case, vmu:mac_4k and ntt:quad_modes (BARRIER),
+       queues:wdog_queued (SYNC_WHOLE)
    * - A chained STORE never writes data a later check rejects
      - Steps and progress
-     - lifecycle:lc1_dispatch_abort, errors:flip_once
+     - lifecycle:lc1_dispatch_abort, ordering:store_after_check
+   * - A STORE chained on a STORE writes each limb after the producer's
+     - Store steps, Ordering
+     - storeq:retry_same_limb
    * - Writes of an aborted attempt land before the retry's
      - Abort, fence and retry, Ordering
-     - errors:lc2_write_retry, errors:store_not_stalled
+     - storeq:retry_same_limb (the aborted attempt's data lands with its late
+       B and the retry overwrites it), errors:lc2_write_retry
+   * - Read data of an aborted attempt never reaches the scratchpad
+     - Ordering
+     - ordering:abort_read_late
+   * - A page belongs to one job until it has completed or retired
+     - Ordering
+     - errors:region_neighbour, ordering:abort_read_late
    * - Abort bound of 64 cycles: no new AR or AW, WSTRB zero
      - Abort, fence and retry
      - abort:ready_low, abort:decerr_flood
@@ -496,22 +523,41 @@ admission, retirement and abort are listed below.
      - queues:wdog_queued
    * - STORE steps of several jobs served in rotation
      - Store steps, Ordering
-     - errors:store_not_stalled, aut:store_beside, vmu:store_beside_mul
-   * - Two jobs on one address, LOAD and STORE of two jobs, steps without dependency
+     - ordering:store_rotation (rotation), storeq:behind_ntt and
+       storeq:five_queues (a step waiting for its producer delays no other)
+   * - Two jobs on one address, LOAD, key stream or constant block of one
+       job and STORE of another, steps without dependency
      - Ordering
      - not checked: the order is free (the model rejects such cases)
+   * - A job's own LOAD extent, key material or constant block on its window
+     - Ordering, Validation
+     - validation:rule_14, vmu:rule_17b, bcu:rule17_window
+   * - Modulus or seed table written while a job uses the modulus
+     - Ordering
+     - not checked: not allowed
+   * - Entries of other moduli written while jobs run
+     - Ordering
+     - ordering:seed_write_beside
    * - Entry reused only after retirement and every transaction
      - Job lifecycle
      - lifecycle:lc7_entry_reuse, lifecycle:lc3_late_slverr
-   * - Late B error against the close handshake
-     - Job lifecycle
-     - lifecycle:lc6_last_b, test-integrity (close against errors)
+   * - An uncorrected error against the completion of its job (a late B
+       error against the close handshake)
+     - Job lifecycle, Ordering
+     - lifecycle:lc6_last_b, errors:lc8_awready_hold, test-integrity
+       (close)
    * - Resubmission into a quarantined window
      - Job lifecycle
      - lifecycle:lc5_resubmit
    * - Scratchpad arbitration and the longest transfer wait
      - Scratchpad clients, Ordering
      - test-spad, perf:ntt_load_store
+   * - Scrub write-back against a client write of the same word
+     - Scratchpad regions, Ordering
+     - test-spad (scrub_race)
+   * - Error events of several units in one cycle, lowest unit reported
+     - Ordering
+     - test-integrity (first_error)
 
 Runs
 ====
@@ -659,4 +705,47 @@ top-level suite and the other unit testbenches were not run for this page.
    * - regs:fault_overflow_irq
      - 619
      - IRQ_STATUS.FAULT set by dropped records
+     - pass
+
+The cases below were added for the ordering rules. Each was run on the
+top-level testbench with its seed from the top-level case lists, beside
+``make model-selftest`` and ``make test-regs``. The first is in the list of
+``make test-top`` and the others in that of ``make test-top-long``.
+
+.. list-table:: Added ordering cases
+   :header-rows: 1
+   :widths: 35 8 47 10
+
+   * - Case
+     - Seed
+     - Item
+     - Result
+   * - ordering:wait_prev_overwrite
+     - 9205
+     - a WAIT_PREV job overwrites a write of the earlier job that lands with
+       its late B
+     - pass
+   * - ordering:cpl_after_writes
+     - 9200
+     - no completion record of the queue while a B of its first job is
+       withheld
+     - pass
+   * - ordering:store_rotation
+     - 9201
+     - two ready STOREs of eight limbs served in rotation
+     - pass
+   * - ordering:seed_write_beside
+     - 9202
+     - seed table and modulus entry of an unused modulus written during
+       transforms, then used by the next job
+     - pass
+   * - ordering:abort_read_late
+     - 9203
+     - read data of a job retired FAULT on the drain timeout returns while
+       the next job, with the whole scratchpad as its region, runs
+     - pass
+   * - ordering:store_after_check
+     - 9204
+     - a STORE chained on a LOAD writes the limbs from the failed one on only
+       in the retry
      - pass
