@@ -525,10 +525,18 @@ admission, retirement and abort are listed below.
      - Store steps, Ordering
      - ordering:store_rotation (rotation), storeq:behind_ntt and
        storeq:five_queues (a step waiting for its producer delays no other)
+   * - Key and constant contexts shared by the steps of several jobs
+     - Key material and the key ring, Constant blocks, Ordering
+     - vmu:keyswitch_four, ordering:const_shared
    * - Two jobs on one address, LOAD, key stream or constant block of one
-       job and STORE of another, steps without dependency
+       job and STORE of another
      - Ordering
      - not checked: the order is free (the model rejects such cases)
+   * - Steps of one job without a declared dependency on one slot or one
+       address
+     - Steps and progress, Store steps, Ordering
+     - not checked: the order is free, and the model, which runs the steps
+       in program order, does not reject such cases
    * - A job's own LOAD extent, key material or constant block on its window
      - Ordering, Validation
      - validation:rule_14, vmu:rule_17b, bcu:rule17_window
@@ -748,4 +756,9 @@ top-level testbench with its seed from the top-level case lists, beside
      - 9204
      - a STORE chained on a LOAD writes the limbs from the failed one on only
        in the retry
+     - pass
+   * - ordering:const_shared
+     - 9206
+     - constant blocks of VMU_MULC and BCU_RESCALE steps of two queues at
+       once
      - pass

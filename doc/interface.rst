@@ -1781,6 +1781,10 @@ resource.
    * - STORE steps of several jobs
      - ready steps are served in rotation, one limb at a time; a step that
        waits for its producer delays no other step (section `Store steps`_)
+   * - key streams or constant blocks of several steps
+     - the key context serves one step at a time, the constant context its
+       two consumers in rotating order (sections `Key material and the key
+       ring`_ and `Constant blocks`_)
    * - DR_TAIL written while the queue runs
      - the new descriptors are eligible from the cycle after the access;
        no descriptor at or past the old tail is fetched before it

@@ -3,8 +3,10 @@
 # =============================================================================
 
 from vzmodel import Case
+from vzmodel import bcu
 from vzmodel import emit
 from vzmodel import spec
+from vzmodel import vmu
 from vzmodel.arith import ntt_primes
 from vzmodel.engine import Abort
 
@@ -252,6 +254,32 @@ def build(variant, seed):
         transfer_job(queue, case.limbs(LOG_N, mods), dst)
         transfer_job(queue, case.limbs(LOG_N, mods), dst, wait_prev=True)
         case.defer_b(dst.limb_addr(1), WRITE_DEFER)
+
+    elif variant == "const_shared":
+        # three jobs in each of two queues, one with a VMU_MULC step and one
+        # with a BCU_RESCALE step, whose constant blocks share the context
+        mods = moduli(case, 4)
+        vector = case.queue(0, dr_size_log=2, cr_size_log=2)
+        conversion = case.queue(1, dr_size_log=2, cr_size_log=2)
+        for number in range(3):
+            pair = mods[number:number + 2]
+            src = case.limbs(LOG_N, pair)
+            block = vmu.const_block(case, pair, LOG_N)
+            dst = case.out_limbs(LOG_N, pair)
+            job = vector.job(log_n=LOG_N, region_slots=4, window=Case.window_of(dst))
+            load = job.load(src, slot=0)
+            step = vmu.mulc(job, block, 0, 2, producer=load)
+            job.store(dst, slot=2, producer=step)
+
+            src = case.limbs(LOG_N, pair)
+            qs = [case.moduli[index].q for index in pair]
+            addr = bcu.place_block(case, bcu.rescale_constants(qs), pair[0], LOG_N)
+            dst = case.out_limbs(LOG_N, pair[:1])
+            job = conversion.job(log_n=LOG_N, region_slots=3, window=Case.window_of(dst))
+            load = job.load(src, slot=0)
+            step = bcu.add(job, spec.OP_BCU_RESCALE, 2, pair[0], 0, 2, addr, producer=load,
+                           sync_whole=True)
+            job.store(dst, slot=2, producer=step)
 
     else:
         raise ValueError("unknown variant %s" % variant)
