@@ -509,6 +509,9 @@ admission, retirement and abort are listed below.
    * - Read data of an aborted attempt never reaches the scratchpad
      - Ordering
      - ordering:abort_read_late
+   * - A region is freed at completion, before retirement
+     - Steps and progress
+     - ordering:free_at_completion
    * - A page belongs to one job until it has completed or retired
      - Ordering
      - errors:region_neighbour, ordering:abort_read_late
@@ -761,4 +764,9 @@ top-level testbench with its seed from the top-level case lists, beside
      - 9206
      - constant blocks of VMU_MULC and BCU_RESCALE steps of two queues at
        once
+     - pass
+   * - ordering:free_at_completion
+     - 9207
+     - a job of every page runs while the last job of a full completion ring
+       has completed and not retired
      - pass

@@ -20,6 +20,9 @@ WRITE_DEFER = 1500
 LATE_READ = 6000
 DRAIN_TIMEOUT = 1000
 
+# cycles a job of the whole scratchpad may take once its pages are free
+FREE_WAIT = 30000
+
 
 # -----------------------------------------------------------------------------
 # Jobs
@@ -153,6 +156,25 @@ def late_read_program(held, next_src):
     return program
 
 
+def free_at_completion_program(last_write):
+    """The queue 0 ring is full with the third job complete and not retired.
+    The queue 1 job needs every page, so it runs only if that job's pages were
+    freed at completion."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, case.queues[0].tail, 0)
+        script.poll(spec.queue_reg(0, spec.Q_CR_TAIL), 2, 0xFFFF)
+        script.add("wait_bdone", last_write, 1)
+        script.add("idle", 200)
+        script.add("doorbell", 1, 1, 1)
+        script.add("pollt", spec.queue_reg(1, spec.Q_CR_TAIL), 1, 0xFFFF, FREE_WAIT)
+        script.rd(spec.queue_reg(0, spec.Q_CR_TAIL), 2, 0xFFFF)
+        emit.finish(script, case, out)
+
+    return program
+
+
 def rejected_limb_program(dst, first):
     """The limbs from `first` on are written by the retry only."""
 
@@ -254,6 +276,20 @@ def build(variant, seed):
         transfer_job(queue, case.limbs(LOG_N, mods), dst)
         transfer_job(queue, case.limbs(LOG_N, mods), dst, wait_prev=True)
         case.defer_b(dst.limb_addr(1), WRITE_DEFER)
+
+    elif variant == "free_at_completion":
+        # three one-page jobs in a queue with a two-entry completion ring that
+        # software leaves full, and a job of every page in queue 1
+        mods = moduli(case, 3)
+        queue = case.queue(0, dr_size_log=2, cr_size_log=1)
+        for mod in mods:
+            dst = case.out_limbs(LOG_N, [mod])
+            transfer_job(queue, case.limbs(LOG_N, [mod]), dst)
+        later = chain_job(case.queue(1, dr_size_log=2, cr_size_log=2), case.limbs(LOG_N, mods),
+                          case.out_limbs(LOG_N, mods), 2)
+        later.region_slots = spec.spad_words(case.spad_rows) // N
+        case.program = free_at_completion_program(dst.limb_addr(0) + 4 * N)
+        case.timeout = 300_000
 
     elif variant == "const_shared":
         # three jobs in each of two queues, one with a VMU_MULC step and one
