@@ -527,7 +527,8 @@ admission, retirement and abort are listed below.
    * - STORE steps of several jobs served in rotation
      - Store steps, Ordering
      - ordering:store_rotation (rotation), storeq:behind_ntt and
-       storeq:five_queues (a step waiting for its producer delays no other)
+       storeq:five_queues (a step waiting for its producer delays no other),
+       ordering:third_store (a job's third STORE waiting for a record)
    * - Key and constant contexts shared by the steps of several jobs
      - Key material and the key ring, Constant blocks, Ordering
      - vmu:keyswitch_four, ordering:const_shared
@@ -769,4 +770,9 @@ top-level testbench with its seed from the top-level case lists, beside
      - 9207
      - a job of every page runs while the last job of a full completion ring
        has completed and not retired
+     - pass
+   * - ordering:third_store
+     - 9208
+     - another queue's job completes while three STOREs of one job wait for
+       a held LOAD limb
      - pass

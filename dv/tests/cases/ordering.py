@@ -23,6 +23,10 @@ DRAIN_TIMEOUT = 1000
 # cycles a job of the whole scratchpad may take once its pages are free
 FREE_WAIT = 30000
 
+# R data held behind three STOREs, and the cycles the other queue may take
+STORES_HOLD = 6000
+OTHER_WAIT = 4000
+
 
 # -----------------------------------------------------------------------------
 # Jobs
@@ -175,6 +179,25 @@ def free_at_completion_program(last_write):
     return program
 
 
+def third_store_program(first_out, held):
+    """Three STOREs of the queue 0 job wait for a held LOAD limb, the third
+    outside the store engine's records. The queue 1 job is rung once the
+    first two have sent their first limb, and completes while the R data is
+    still held."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        for dst in first_out:
+            script.add("wait_aw", dst.limb_addr(0))
+        script.add("doorbell", 1, 1, 1)
+        script.add("pollt", spec.queue_reg(1, spec.Q_CR_TAIL), 1, 0xFFFF, OTHER_WAIT)
+        script.add("r_held", held)
+        emit.finish(script, case, out)
+
+    return program
+
+
 def rejected_limb_program(dst, first):
     """The limbs from `first` on are written by the retry only."""
 
@@ -289,6 +312,24 @@ def build(variant, seed):
                           case.out_limbs(LOG_N, mods), 2)
         later.region_slots = spec.spad_words(case.spad_rows) // N
         case.program = free_at_completion_program(dst.limb_addr(0) + 4 * N)
+        case.timeout = 300_000
+
+    elif variant == "third_store":
+        # a job with three STOREs chained limb by limb on a LOAD whose last
+        # trailer is held, beside a LOAD and STORE job of another queue
+        mods = moduli(case, 4)
+        src = case.limbs(LOG_N, mods)
+        outs = [case.out_limbs(LOG_N, mods) for _ in range(3)]
+        job = case.queue(0, dr_size_log=2, cr_size_log=2).job(
+            log_n=LOG_N, region_slots=4, window=Case.window_of(*outs))
+        load = job.load(src, slot=0)
+        for dst in outs:
+            job.store(dst, slot=0, producer=load)
+        held = src.limb_addr(3) + 4 * N
+        case.hold_r(held, STORES_HOLD)
+        transfer_job(case.queue(1, dr_size_log=2, cr_size_log=2), case.limbs(LOG_N, mods[:2]),
+                     case.out_limbs(LOG_N, mods[:2]))
+        case.program = third_store_program(outs[:2], held)
         case.timeout = 300_000
 
     elif variant == "const_shared":
