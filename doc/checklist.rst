@@ -557,7 +557,7 @@ admission, retirement and abort are listed below.
        error against the close handshake)
      - Job lifecycle, Ordering
      - lifecycle:lc6_last_b, errors:lc8_awready_hold, test-integrity
-       (close)
+       (close), ordering:retire_wait_wdog (no watchdog once complete)
    * - Resubmission into a quarantined window
      - Job lifecycle
      - lifecycle:lc5_resubmit
@@ -775,4 +775,9 @@ top-level testbench with its seed from the top-level case lists, beside
      - 9208
      - another queue's job completes while three STOREs of one job wait for
        a held LOAD limb
+     - pass
+   * - ordering:retire_wait_wdog
+     - 9209
+     - jobs with a budget of 2,000 cycles wait 6,000 cycles to retire after
+       completing, and retire OK
      - pass

@@ -27,6 +27,10 @@ FREE_WAIT = 30000
 STORES_HOLD = 6000
 OTHER_WAIT = 4000
 
+# watchdog budget of a one-limb transfer, and the hold of the first record's B
+SMALL_BUDGET = 2000
+RECORD_B_HOLD = 6000
+
 
 # -----------------------------------------------------------------------------
 # Jobs
@@ -331,6 +335,16 @@ def build(variant, seed):
                      case.out_limbs(LOG_N, mods[:2]))
         case.program = third_store_program(outs[:2], held)
         case.timeout = 300_000
+
+    elif variant == "retire_wait_wdog":
+        # the B of the first completion record is held three budgets long, so
+        # the second and third jobs wait to retire long after they completed
+        mods = moduli(case, 3)
+        queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+        for mod in mods:
+            transfer_job(queue, case.limbs(LOG_N, [mod]), case.out_limbs(LOG_N, [mod]),
+                         wdog_budget=SMALL_BUDGET)
+        case.hold_b(queue.cr_base, RECORD_B_HOLD)
 
     elif variant == "const_shared":
         # three jobs in each of two queues, one with a VMU_MULC step and one
