@@ -474,7 +474,7 @@ admission, retirement and abort are listed below.
      - not checked: not allowed
    * - Ring base or size refused while the queue is enabled or holds a job
      - Ordering
-     - queues:disabled
+     - apb:registers (enabled), queues:disabled (holds a job)
    * - WAIT_PREV admitted after every earlier job retired
      - Admission and regions
      - queues:wait_prev, queues:multi
@@ -778,6 +778,6 @@ top-level testbench with its seed from the top-level case lists, beside
      - pass
    * - ordering:retire_wait_wdog
      - 9209
-     - jobs with a budget of 2,000 cycles wait 6,000 cycles to retire after
-       completing, and retire OK
+     - jobs with a budget of 2,000 cycles wait up to 6,000 cycles to retire
+       after completing, and retire OK
      - pass
