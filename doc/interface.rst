@@ -1768,8 +1768,9 @@ resource.
        aborted attempt has been acknowledged, so the retry's data lands last
    * - reads of an aborted attempt and the retry or a later owner of its
        region
-     - read data that returns after the abort is discarded and never
-       written into the scratchpad
+     - read data still outstanding when the abort has taken effect is
+       discarded, so none of it reaches the scratchpad once the retry has
+       started or the region belongs to another job
    * - a job's writes and its completion record
      - the record is presented only after every write of the job has been
        acknowledged, so software that reads it finds the job's data in memory
