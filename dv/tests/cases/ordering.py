@@ -13,11 +13,13 @@ from vzmodel.engine import Abort
 LOG_N = 12
 N = 1 << LOG_N
 
-# cycles a B or R is withheld, each far longer than the jobs beside it
+# cycles a B or R is withheld, or a write deferred to its B
 RECORD_HOLD = 4000
 READY_HOLD = 3000
 WRITE_DEFER = 1500
 LATE_READ = 6000
+
+# DRAIN_TIMEOUT of the late read, far below LATE_READ
 DRAIN_TIMEOUT = 1000
 
 # cycles a job of the whole scratchpad may take once its pages are free
