@@ -13,9 +13,9 @@ from vzmodel.engine import Abort
 LOG_N = 12
 N = 1 << LOG_N
 
-# cycles a B or R is withheld, or a write deferred to its B
+# cycles a B, R or W is withheld, or a write deferred to its B
 RECORD_HOLD = 4000
-READY_HOLD = 3000
+W_HOLD = 8000
 WRITE_DEFER = 1500
 LATE_READ = 6000
 
@@ -101,12 +101,14 @@ def record_program(queue, held):
 
 
 def rotation_program(outputs):
-    """Both STOREs are ready at about the same time. Once each has sent its
-    first limb, neither may have sent its last."""
+    """WREADY is held low until both LOADs have long finished, so both STOREs
+    are ready when W moves again. Once each has sent its first limb, neither
+    may have sent its last."""
 
     def program(script, case, out):
         emit.setup(script, case)
         emit.doorbells(script, case)
+        script.add("whold", W_HOLD)
         for dst in outputs:
             script.add("wait_aw", dst.limb_addr(0))
         for dst in outputs:
@@ -238,7 +240,7 @@ def build(variant, seed):
 
     elif variant == "store_rotation":
         # two queues' STOREs of eight limbs at 2^13, each waiting for its whole
-        # LOAD, whose last trailer is held so that both become ready together
+        # LOAD, both ready while W is held
         log_n = 13
         mods = moduli(case, 8, log_n)
         outputs = []
@@ -246,7 +248,6 @@ def build(variant, seed):
             src = case.limbs(log_n, mods)
             dst = case.out_limbs(log_n, mods)
             transfer_job(case.queue(qid, dr_size_log=2, cr_size_log=2), src, dst, sync_whole=True)
-            case.hold_r(src.limb_addr(src.count - 1) + 4 * src.n, READY_HOLD)
             outputs.append(dst)
         case.program = rotation_program(outputs)
         case.timeout = 300_000
