@@ -720,9 +720,13 @@ top-level suite and the other unit testbenches were not run for this page.
      - pass
 
 The cases below were added for the ordering rules. Each was run on the
-top-level testbench with its seed from the top-level case lists, beside
-``make model-selftest`` and ``make test-regs``. The first is in the list of
-``make test-top`` and the others in that of ``make test-top-long``.
+top-level testbench with its seed from the top-level case lists, and again
+with three other seeds. The model's check for unordered jobs now counts key
+material and constant blocks as reads, so ``make model-selftest``, the whole
+of ``make test-top`` (165 cases, all passed) and the model of every other
+listed case were run as well, beside ``make test-regs``. The first case
+below is in the list of ``make test-top`` and the others in that of
+``make test-top-long``.
 
 .. list-table:: Added ordering cases
    :header-rows: 1
