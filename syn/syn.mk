@@ -2,7 +2,7 @@
 # syn.mk : layout, fault simulation and unit-by-unit synthesis
 # =============================================================================
 
-.PHONY: synth-lane pnr pnr-lane gls-bfly gls-integrity faultsim synth synth-unit synth-cells
+.PHONY: synth-lane pnr pnr-lane gls gls-bfly gls-integrity faultsim synth synth-unit synth-cells
 
 # The flow is a make of its own, so the caller's flags are not passed down.
 ORFS        = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
@@ -33,39 +33,47 @@ pnr-lane:
 	@$(MAKE) --no-print-directory pnr BLOCK=lane PNR_CORES=4
 
 # =============================================================================
-# NTT unit test on the routed butterfly
+# Unit test on a routed block
 # =============================================================================
 
-# Every butterfly of the unit is the routed netlist, with zero-delay cell
-# models, and the vectors and checks are those of make test-ntt. The netlist
-# is compiled once into a library that the 64 instances share, because a
-# flat build of all of them outgrows the machine. The case that forces a net
-# inside one butterfly is left out of the testbench copy, since the netlist
-# has no such net, and the final count of injected faults is one lower.
-GLS_DIR     = $(SYN_DIR)/gls
-GLS_NET     = $(SYN_DIR)/pnr/bfly/results/asap7/bfly/base/5_route.v
+# Every instance of the block in its unit is the netlist, with zero-delay
+# cell models, and the vectors and checks are those of the unit's own test.
+# The netlist is compiled once into a library that the instances share,
+# because a flat build of all of them outgrows the machine. The fault cases
+# force nets inside one instance that the netlist does not have, so they are
+# left out of the testbench copy, and with them their injected error events.
+GLS_bfly    = NTT seed.hex
+GLS_vlane   = VMU mod_q.hex
+GLS_UNIT    = $(firstword $(GLS_$(BLOCK)))
+GLS_TOP     = $(word 2,$(call PNR_ROW,$(BLOCK)))
+GLS_TB      = $(lastword $($(GLS_UNIT)_SRC))
+GLS_BENCH   = $(basename $(notdir $(GLS_TB)))
+GLS_DIR     = $(SYN_DIR)/gls/$(BLOCK)
+GLS_NET     = $(SYN_DIR)/pnr/$(BLOCK)/results/asap7/$(BLOCK)/base/5_route.v
 GLS_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS   = $(foreach f,AO INVBUF OA SIMPLE,$(GLS_STDCELL)/asap7sc7p5t_$(f)_RVT_TT_201020.v)
 GLS_FLAGS   = -Wno-fatal -Wno-TIMESCALEMOD -Wno-SPECIFYIGN --timescale 1ns/1ps
-GLS_SRC     = $(filter-out rtl/ntt/vz_ntt_bfly.sv dv/unit/ntt/tb_vz_ntt.sv,$(NTT_SRC)) \
-              $(GLS_DIR)/tb_vz_ntt.sv $(GLS_DIR)/lib/vz_ntt_bfly_gate.sv \
-              $(GLS_DIR)/lib/libvz_ntt_bfly_gate.a
+GLS_SRC     = $(filter-out %/$(GLS_TOP).sv $(GLS_TB),$($(GLS_UNIT)_SRC)) $(GLS_DIR)/$(GLS_BENCH).sv \
+              $(GLS_DIR)/lib/$(GLS_TOP)_gate.sv $(GLS_DIR)/lib/lib$(GLS_TOP)_gate.a
 
-gls-bfly: $(NTT_VEC)/seed.hex
-	@test -s $(GLS_NET) || { echo "gls-bfly: no routed butterfly, run make pnr BLOCK=bfly"; exit 1; }
+gls: $(addprefix $($(GLS_UNIT)_VEC)/,$(word 2,$(GLS_$(BLOCK))))
+	@test -n "$(GLS_UNIT)" || { echo "gls: give BLOCK=bfly or BLOCK=vlane"; exit 1; }
+	@test -s $(GLS_NET) || { echo "gls: no netlist $(GLS_NET), run make pnr BLOCK=$(BLOCK)"; exit 1; }
 	@rm -rf $(GLS_DIR)
 	@mkdir -p $(GLS_DIR)/lib $(GLS_DIR)/obj
 	sed '/^primitive/,/^endprimitive/d' $(GLS_CELLS) > $(GLS_DIR)/cells.v
-	sed '/task automatic case_fault/,/endtask/d; /case_fault();/d' \
-	  dv/unit/ntt/tb_vz_ntt.sv > $(GLS_DIR)/tb_vz_ntt.sv
-	! grep -q 'case_fault' $(GLS_DIR)/tb_vz_ntt.sv
+	sed '/task automatic case_fault/,/endtask/d; /case_fault[a-z_]*();/d' $(GLS_TB) > $(GLS_DIR)/$(GLS_BENCH).sv
+	! grep -n 'case_fault' $(GLS_DIR)/$(GLS_BENCH).sv
 	$(VERILATOR) --cc --build -j $(JOBS) --x-initial unique --x-assign unique $(GLS_FLAGS) \
-	  --lib-create vz_ntt_bfly_gate --top-module vz_ntt_bfly -Mdir $(GLS_DIR)/lib \
+	  --lib-create $(GLS_TOP)_gate --top-module $(GLS_TOP) -Mdir $(GLS_DIR)/lib \
 	  $(GLS_NET) $(GLS_DIR)/cells.v $(GLS_STDCELL)/dff.v $(GLS_STDCELL)/empty.v dv/gls/asap7_seq.v
-	sed -i 's/^module vz_ntt_bfly_gate /module vz_ntt_bfly /' $(GLS_DIR)/lib/vz_ntt_bfly_gate.sv
-	$(VERILATOR) $(VL_SIM) $(GLS_FLAGS) +incdir+dv/unit/common --top-module tb_vz_ntt \
-	  -Mdir $(GLS_DIR)/obj -o Vtb_vz_ntt $(GLS_SRC)
-	$(GLS_DIR)/obj/Vtb_vz_ntt $(VL_RUN) +vec=$(NTT_VEC)
+	sed -i 's/^module $(GLS_TOP)_gate /module $(GLS_TOP) /' $(GLS_DIR)/lib/$(GLS_TOP)_gate.sv
+	$(VERILATOR) $(VL_SIM) $(GLS_FLAGS) +incdir+dv/unit/common --top-module $(GLS_BENCH) \
+	  -Mdir $(GLS_DIR)/obj -o V$(GLS_BENCH) $(GLS_SRC)
+	$(GLS_DIR)/obj/V$(GLS_BENCH) $(VL_RUN) $(UNIT_SEL) +vec=$($(GLS_UNIT)_VEC)
+
+gls-bfly:
+	@$(MAKE) --no-print-directory gls BLOCK=bfly
 
 # =============================================================================
 # Top-level case and reset check on the synthesized integrity unit
