@@ -110,9 +110,12 @@ The make targets are listed below. None of them is part of ``make ci``.
        (``build/syn/pnr/b/row.txt``)
    * - ``make pnr-lane``
      - ``make pnr BLOCK=lane`` on four threads
+   * - ``make gls BLOCK=b``
+     - the unit testbench of one block (bfly or vlane) with every instance
+       of the block replaced by the routed netlist of ``make pnr BLOCK=b``,
+       or by the netlist named in ``GLS_NET``
    * - ``make gls-bfly``
-     - the NTT unit testbench with every butterfly replaced by the routed
-       netlist of ``make pnr BLOCK=bfly``
+     - ``make gls BLOCK=bfly``
    * - ``make gls-integrity``
      - a reset check from X in Icarus and one top-level case, each on the
        integrity unit netlist of the unit flow
@@ -1076,8 +1079,8 @@ the table of runs and need only ``make pnr BLOCK=b``.
 Butterfly Netlist Simulation
 ----------------------------
 
-``make gls-bfly`` runs the NTT unit testbench (``make test-ntt``) with its
-own reference vectors and checks, with all 64 butterflies of the unit
+``make gls BLOCK=bfly`` (or ``make gls-bfly``) runs the NTT unit testbench
+(``make test-ntt``) with its own reference vectors and checks, with all 64 butterflies of the unit
 replaced by the butterfly netlist and the rest of the unit in RTL. The
 netlist is simulated without delays, with the platform's combinational
 cell models and flip-flop models of ``dv/gls/asap7_seq.v``, and is
@@ -1090,7 +1093,10 @@ The runs are listed below. Before detailed routing had finished, the
 netlist after global routing was written from ``5_1_grt.odb`` with
 OpenROAD's ``write_verilog`` and simulated (``make gls-bfly
 GLS_NET=.../5_1_grt.v``). The routed netlist ``5_route.v`` was simulated
-once it existed, with ``make gls-bfly`` and its default netlist.
+once it existed, with ``make gls-bfly`` and its default netlist. After
+the testbench came to count its error events per test and the target was
+shared with the vector lane, it was run again on the netlist after
+synthesis, from the synthesis step of the bfly line alone.
 
 .. list-table:: NTT unit testbench on butterfly netlists (``make gls-bfly``)
    :header-rows: 1
@@ -1117,6 +1123,60 @@ once it existed, with ``make gls-bfly`` and its default netlist.
      - every case result matched its reference vectors, the 2^16 case ran
        at 62.43 butterflies per cycle, and the four injected faults raised
        exactly four error events; 121 s of simulation
+   * - After synthesis (``1_2_yosys.v``), present testbench and target
+     - 34 of 34 passed
+     - every case result matched its reference vectors, the 2^16 case ran
+       at 62.43 butterflies per cycle, and the four injected faults raised
+       exactly four error events; 165 s of simulation, 8.9 minutes in all
+
+Vector Lane Netlist Simulation
+------------------------------
+
+``make gls BLOCK=vlane`` runs the vector unit testbench (``make test-vmu``)
+in the same way, with all 128 lanes of the unit replaced by the vector lane
+netlist and the rest of the unit in RTL. The lane netlist is compiled once
+into a library that the 128 instances share. Two cases of the testbench
+force nets inside one lane that the netlist does not have, fault_add (the
+adder output of lane 37, then the retry) and fault_acc (the accumulator sum
+of lane 90). Both are left out with their five checks, so 45 of the 50
+checks run. The count of error events that the final check expects is
+added up by the cases that run, so it falls from four to two (the poisoned
+read and the modulus double error of the ded case). The residue checks of the lane
+are therefore not exercised on a netlist.
+
+The runs are listed below. The netlist after synthesis was simulated while
+the layout was still running (``make gls BLOCK=vlane
+GLS_NET=.../1_2_yosys.v``). As a control, a copy of it with one XNOR cell
+of the lane changed to XOR was simulated the same way, and it must fail.
+Simulation time is Verilator's wall time for the testbench run, beside other
+builds on the shared machine, and the time of the whole target adds the
+builds of the netlist library and the testbench on two cores. The RTL
+testbench of ``make test-vmu``, built at ``-O0``, simulates in 20 s.
+
+.. list-table:: Vector unit testbench on vector lane netlists (``make gls BLOCK=vlane``)
+   :header-rows: 1
+   :widths: 26 14 40 20
+
+   * - Netlist
+     - Checks
+     - Result
+     - Simulation time
+   * - After synthesis (``1_2_yosys.v``)
+     - 45 of 45 passed
+     - every case result matched its reference vectors, the 2^16 cases ran
+       at the rates of RTL (128.00 words per cycle for the constant
+       multiply, 64.00 for the two-operand forms and products, one key
+       burst per 3 cycles), and the ded case raised exactly its two error
+       events
+     - 137 s, 12.3 minutes in all
+   * - After synthesis, one cell changed (control), in_place test alone
+       (``UNIT_TEST=in_place``)
+     - 1 of 3 passed
+     - the add raised a RESIDUE error event in its first cycles, its
+       result did not match the reference, and the final count saw one
+       error event against none expected; the whole suite was not run,
+       because every failing case waits 100,000 cycles for its limbs
+     - 345 s
 
 Multiplier Lane
 ---------------
@@ -1229,10 +1289,11 @@ The following were not run, and no figure above depends on them.
   second attempt at the automorphism slice.
 * Timing with wire parasitics or propagated clocks for any unit, and hold
   timing of the units.
-* Simulation with delays, the fault case of the NTT unit testbench on a
-  netlist, and equivalence checking of a netlist against the RTL.
+* Simulation with delays, the fault cases of the NTT and vector unit
+  testbenches on a netlist, and equivalence checking of a netlist against
+  the RTL.
 * Top-level cases on the integrity unit netlist other than
-  errors:flip_once, and netlist simulation of any other unit.
+  errors:flip_once, and netlist simulation of any other unit or block.
 * A completed equivalence proof of the load write client's beat choice
   against the serial one. With the age matrix built from free ranks, a
   counterexample to a one-bit change was found at once, but the proof of

@@ -116,7 +116,7 @@ measured-results table below, each with the target that produced it.
 | `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
 | `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
 | `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
-| `make gls-bfly` | the NTT unit testbench with every butterfly replaced by the routed butterfly netlist | needs `make pnr BLOCK=bfly` first |
+| `make gls BLOCK=b`, `make gls-bfly` | the NTT unit testbench with every butterfly (bfly), or the vector unit testbench with every vector lane (vlane), replaced by the routed netlist of the block, or by the netlist named in `GLS_NET` | needs `make pnr BLOCK=b` first |
 | `make gls-integrity` | a reset check from X in Icarus and one top-level case, errors:flip_once, with the integrity unit replaced by its netlist from the unit flow | a unit synthesis and a second top-level testbench build |
 | `make model` | the Murphi models of the job lifecycle (Debian package `rumur`) | run time |
 
@@ -189,7 +189,7 @@ Each figure below names the make target that measured it.
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,347,445 cells, 920,242 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
-| NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out | `make gls-bfly` |
+| NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model | | `make test-top` (CI): 164 cases, 164 passed, no known failures (`.ci/run` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
@@ -289,9 +289,12 @@ with its reason.
   could not keep beats falling into one group. The single-group hold is
   checked by the scratchpad, load and store unit testbenches and by the
   arbiter proof.
-* `make gls-bfly` copies the NTT unit testbench without its fault case.
-  The testbench now counts its expected error events per test, so the
-  target's edit of the copy changed, and the target has not been run since.
+* `make gls BLOCK=bfly` and `BLOCK=vlane` copy their unit testbenches
+  without the fault cases, which force nets inside one instance, so the
+  residue checks of the butterfly and the vector lane are not exercised on
+  a netlist. Since the NTT testbench came to count its error events per
+  test, the butterfly case has been run on the netlist after synthesis
+  only, not on the routed one.
 * The store retry fence proof (`make formal`, store_fence:fence) checks the
   issue stage and limb tracking with address generation and the ports left
   free, and has no simulation run of its harness. That a port presents an
