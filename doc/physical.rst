@@ -1146,7 +1146,8 @@ are therefore not exercised on a netlist.
 
 The runs are listed below. The netlist after synthesis was simulated while
 the layout was still running (``make gls BLOCK=vlane
-GLS_NET=.../1_2_yosys.v``). As a control, a copy of it with one XNOR cell
+GLS_NET=.../1_2_yosys.v``), and the routed netlist ``5_route.v`` once it
+existed. As a control, a copy of it with one XNOR cell
 of the lane changed to XOR was simulated the same way, and it must fail.
 Simulation time is Verilator's wall time for the testbench run, beside other
 builds on the shared machine, and the time of the whole target adds the
@@ -1177,6 +1178,12 @@ testbench of ``make test-vmu``, built at ``-O0``, simulates in 20 s.
        error event against none expected; the whole suite was not run,
        because every failing case waits 100,000 cycles for its limbs
      - 345 s
+   * - After detailed routing (``5_route.v``)
+     - 45 of 45 passed
+     - every case result matched its reference vectors, the 2^16 cases ran
+       at the same rates as after synthesis, and the ded case raised
+       exactly its two error events
+     - 106 s, 4.6 minutes in all
 
 Multiplier Lane
 ---------------
