@@ -59,8 +59,6 @@ module vz_aut_ctrl
     PrepWait
   } prep_e;
 
-  localparam int unsigned QPtrW = $clog2(QueueDepth);
-
   // ===========================================================================
   // Abort mask
   // ===========================================================================
@@ -83,16 +81,14 @@ module vz_aut_ctrl
 
   // the reserved words and the modulus fields are not used by a permutation
   /* verilator lint_off UNUSEDSIGNAL */
-  aut_rec_t                  rec;
+  aut_rec_t           rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  step_t                     in_step;
-  step_t                     queue_q       [QueueDepth];
-  logic     [QueueDepth-1:0] queue_valid_q;
-  logic     [QueueDepth-1:0] queue_kill_q;
-  logic     [     QPtrW-1:0] head_q;
-  logic     [     QPtrW-1:0] tail_q;
-  logic                      push;
-  logic                      pop;
+  step_t              in_step;
+  step_t              head_step;
+  logic               head_valid;
+  logic               head_dead;
+  logic [NumJobs-1:0] queue_busy;
+  logic               pop;
 
   assign rec = aut_rec_t'(step_cmd_i.rec);
   assign in_step = '{
@@ -110,49 +106,24 @@ module vz_aut_ctrl
       k: rec.k
     };
 
-  // no command is taken while in reset
-  logic run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
-  assign step_ready_o = run_q && !queue_valid_q[tail_q];
-  assign push         = step_valid_i && step_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q <= '0;
-      queue_kill_q  <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-    end else begin
-      for (int unsigned e = 0; e < QueueDepth; e++) begin
-        if (queue_valid_q[e] && abort_q[queue_q[e].job]) begin
-          queue_kill_q[e] <= 1'b1;
-        end
-      end
-      if (pop) begin
-        queue_valid_q[head_q] <= 1'b0;
-        head_q                <= head_q + 1'b1;
-      end
-      if (push) begin
-        queue_valid_q[tail_q] <= 1'b1;
-        queue_kill_q[tail_q]  <= 1'b0;
-        tail_q                <= tail_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[tail_q] <= in_step;
-    end
-  end
+  vz_step_queue #(
+    .step_t (step_t),
+    .Depth  (QueueDepth),
+    .NumJobs(NumJobs),
+    .JobW   (JobW)
+  ) u_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .step_i      (in_step),
+    .step_valid_i(step_valid_i),
+    .step_ready_o(step_ready_o),
+    .abort_i     (abort_q),
+    .busy_o      (queue_busy),
+    .head_valid_o(head_valid),
+    .head_dead_o (head_dead),
+    .head_o      (head_step),
+    .pop_i       (pop)
+  );
 
   // ===========================================================================
   // Current step
@@ -162,13 +133,11 @@ module vz_aut_ctrl
   step_t             cur_q;
   logic              cur_active_q;
   logic  [LimbW-1:0] cur_limb_q;
-  logic              head_dead;
   logic              take_step;
   logic              limb_done;
 
-  assign head_dead = queue_kill_q[head_q] || abort_q[queue_q[head_q].job];
   // a new step waits for the set-up of the last limb of the previous one
-  assign pop = queue_valid_q[head_q] && ((!cur_active_q && (prep_q == PrepIdle)) || head_dead);
+  assign pop = head_valid && ((!cur_active_q && (prep_q == PrepIdle)) || head_dead);
   assign take_step = pop && !head_dead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -192,7 +161,7 @@ module vz_aut_ctrl
 
   always_ff @(posedge clk_i) begin
     if (take_step) begin
-      cur_q <= queue_q[head_q];
+      cur_q <= head_step;
     end
   end
 
@@ -365,12 +334,7 @@ module vz_aut_ctrl
   // ===========================================================================
 
   always_comb begin
-    busy_o = '0;
-    for (int unsigned e = 0; e < QueueDepth; e++) begin
-      if (queue_valid_q[e] && !queue_kill_q[e]) begin
-        busy_o[queue_q[e].job] = 1'b1;
-      end
-    end
+    busy_o = queue_busy;
     if (cur_active_q) begin
       busy_o[cur_q.job] = 1'b1;
     end
@@ -389,8 +353,9 @@ module vz_aut_ctrl
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  a_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(step_valid_i));
+  logic push;
+
+  assign push = step_valid_i && step_ready_o;
 
   a_aut_opcode :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> (rec.common.opcode == OpAut));

@@ -87,7 +87,7 @@ module vz_bcu_ctrl
   // ===========================================================================
 
   logic               head_valid;
-  logic               head_kill;
+  logic               head_dead;
   step_t              head_step;
   logic [NumJobs-1:0] queue_busy;
   logic               pop;
@@ -101,7 +101,7 @@ module vz_bcu_ctrl
     .abort_i      (abort_q),
     .busy_o       (queue_busy),
     .head_valid_o (head_valid),
-    .head_kill_o  (head_kill),
+    .head_dead_o  (head_dead),
     .head_o       (head_step),
     .pop_i        (pop)
   );
@@ -119,7 +119,6 @@ module vz_bcu_ctrl
   logic [ ConstAddrW:0]   cbase_q;
   logic                   send_q;
   const_req_t             creq_q;
-  logic                   head_dead;
   logic                   take_step;
   logic                   alloc;
   logic                   limb_done;
@@ -128,7 +127,6 @@ module vz_bcu_ctrl
   logic [   TermCntW-1:0] cur_terms;
   logic                   cur_addend;
 
-  assign head_dead = head_kill || abort_q[head_step.job];
   // a new step waits for the set-up of the last limb of the previous one
   // and for its constant request to be taken
   assign pop = head_valid &&

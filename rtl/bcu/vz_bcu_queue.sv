@@ -1,5 +1,5 @@
 // =============================================================================
-// vz_bcu_queue.sv : step queue of the conversion unit
+// vz_bcu_queue.sv : step decode and queue of the conversion unit
 // =============================================================================
 
 module vz_bcu_queue
@@ -23,12 +23,10 @@ module vz_bcu_queue
 
   // head step
   output logic  head_valid_o,
-  output logic  head_kill_o,
+  output logic  head_dead_o,
   output step_t head_o,
   input  logic  pop_i
 );
-
-  localparam int unsigned QPtrW = $clog2(QueueDepth);
 
   // ===========================================================================
   // Step decode
@@ -73,69 +71,24 @@ module vz_bcu_queue
   // Queue
   // ===========================================================================
 
-  step_t                 queue_q       [QueueDepth];
-  logic [QueueDepth-1:0] queue_valid_q;
-  logic [QueueDepth-1:0] queue_kill_q;
-  logic [     QPtrW-1:0] head_q;
-  logic [     QPtrW-1:0] tail_q;
-  logic                  push;
-
-  // no command is taken while in reset
-  logic run_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
-  assign step_ready_o = run_q && !queue_valid_q[tail_q];
-  assign push         = step_valid_i && step_ready_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_valid_q <= '0;
-      queue_kill_q  <= '0;
-      head_q        <= '0;
-      tail_q        <= '0;
-    end else begin
-      for (int unsigned e = 0; e < QueueDepth; e++) begin
-        if (queue_valid_q[e] && abort_i[queue_q[e].job]) begin
-          queue_kill_q[e] <= 1'b1;
-        end
-      end
-      if (pop_i) begin
-        queue_valid_q[head_q] <= 1'b0;
-        head_q                <= head_q + 1'b1;
-      end
-      if (push) begin
-        queue_valid_q[tail_q] <= 1'b1;
-        queue_kill_q[tail_q]  <= 1'b0;
-        tail_q                <= tail_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      queue_q[tail_q] <= in_step;
-    end
-  end
-
-  assign head_valid_o = queue_valid_q[head_q];
-  assign head_kill_o  = queue_kill_q[head_q];
-  assign head_o       = queue_q[head_q];
-
-  always_comb begin
-    busy_o = '0;
-    for (int unsigned e = 0; e < QueueDepth; e++) begin
-      if (queue_valid_q[e] && !queue_kill_q[e]) begin
-        busy_o[queue_q[e].job] = 1'b1;
-      end
-    end
-  end
+  vz_step_queue #(
+    .step_t (step_t),
+    .Depth  (QueueDepth),
+    .NumJobs(NumJobs),
+    .JobW   (JobW)
+  ) u_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .step_i      (in_step),
+    .step_valid_i(step_valid_i),
+    .step_ready_o(step_ready_o),
+    .abort_i     (abort_i),
+    .busy_o      (busy_o),
+    .head_valid_o(head_valid_o),
+    .head_dead_o (head_dead_o),
+    .head_o      (head_o),
+    .pop_i       (pop_i)
+  );
 
   // ===========================================================================
   // Assertions
@@ -144,6 +97,10 @@ module vz_bcu_queue
 `ifndef SYNTHESIS
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
+
+  logic push;
+
+  assign push = step_valid_i && step_ready_o;
 
   a_bcu_opcode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
