@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_vz_common.sv : unit tests of SECDED, FIFO, address generator and RAMs
+// tb_vz_common.sv : unit tests of the common library modules
 // =============================================================================
 
 module tb_vz_common;
@@ -20,6 +20,13 @@ module tb_vz_common;
   localparam int unsigned     NumFifos       = 3;
   localparam int unsigned     FifoDepths [NumFifos] = '{1, 3, 4};
   localparam int unsigned     FifoDataW      = 32;
+
+  localparam int unsigned     StepCycles     = 20000;
+  localparam int unsigned     NumStepQueues  = 2;
+  localparam int unsigned     StepDepths [NumStepQueues] = '{2, 4};
+  localparam int unsigned     StepDataW      = 27;
+  // most steps belong to a few jobs, so that aborts hit queued steps
+  localparam int unsigned     StepHotJobs    = 4;
 
   localparam int unsigned     RamCycles      = 6000;
   localparam int unsigned     NumRams        = 6;
@@ -266,6 +273,155 @@ module tb_vz_common;
     for (int unsigned f = 0; f < NumFifos; f++) begin
       check(fifo_full_seen[f] != 0 && fifo_flushes[f] != 0, $sformatf(
             "fifo %0d reached full and saw a flush", FifoDepths[f]));
+    end
+  endtask
+
+  // ===========================================================================
+  // Step queue, two depths against a queue model
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [JobW-1:0]      job;
+    logic [StepDataW-1:0] data;
+  } sq_step_t;
+
+  typedef struct {
+    sq_step_t step;
+    bit       killed;
+  } sq_entry_t;
+
+  bit          sq_run;
+  int unsigned sq_push_pct;
+  int unsigned sq_pop_pct;
+  int unsigned sq_full_seen [NumStepQueues];
+  int unsigned sq_dead_popped [NumStepQueues];
+
+  for (genvar q = 0; q < NumStepQueues; q++) begin : gen_step_queue
+    localparam int unsigned Depth = StepDepths[q];
+
+    sq_step_t           step;
+    logic               step_valid;
+    logic               step_ready;
+    logic [NumJobs-1:0] abort;
+    logic [NumJobs-1:0] busy;
+    logic               head_valid;
+    logic               head_dead;
+    sq_step_t           head;
+    logic               pop;
+    sq_entry_t          model [$];
+
+    vz_step_queue #(
+      .step_t (sq_step_t),
+      .Depth  (Depth),
+      .NumJobs(NumJobs),
+      .JobW   (JobW)
+    ) u_queue (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .step_i      (step),
+      .step_valid_i(step_valid),
+      .step_ready_o(step_ready),
+      .abort_i     (abort),
+      .busy_o      (busy),
+      .head_valid_o(head_valid),
+      .head_dead_o (head_dead),
+      .head_o      (head),
+      .pop_i       (pop)
+    );
+
+    initial begin
+      step       = '0;
+      step_valid = 1'b0;
+      abort      = '0;
+      pop        = 1'b0;
+    end
+
+    bit after_reset;
+
+    // Inputs change here and the model takes the coming edge. Only the dead
+    // flag depends on an input, so it is checked after the new abort mask.
+    always @(negedge clk) begin
+      logic [NumJobs-1:0] expected_busy;
+      bit                 push;
+      #(ResetDelay * 2);
+      if (cycle == 0) begin
+        // before the first edge
+      end else if (!rst_n) begin
+        model.delete();
+        after_reset = 1'b1;
+        check(!head_valid && !step_ready && busy == '0, $sformatf(
+              "step queue %0d: idle while in reset", Depth));
+      end else if (sq_run) begin
+        check(head_valid == (model.size() != 0), $sformatf("step queue %0d: head_valid", Depth));
+        check(step_ready == (model.size() < Depth && !after_reset), $sformatf(
+              "step queue %0d: step_ready", Depth));
+        after_reset = 1'b0;
+        expected_busy = '0;
+        foreach (model[e]) begin
+          if (!model[e].killed) expected_busy[model[e].step.job] = 1'b1;
+        end
+        check(busy == expected_busy, $sformatf(
+              "step queue %0d: busy %08h, expected %08h", Depth, busy, expected_busy));
+        if (head_valid && model.size() != 0) begin
+          check(head == model[0].step, $sformatf(
+                "step queue %0d: head %08h, expected %08h", Depth, head, model[0].step));
+        end
+        if (model.size() == Depth) sq_full_seen[q]++;
+
+        // next inputs
+        abort = '0;
+        if (rand_below(8) == 0) abort[rand_below(StepHotJobs)] = 1'b1;
+        if (rand_below(64) == 0) abort = NumJobs'(rand64());
+        step.job   = (rand_below(8) == 0) ? JobW'(rand64()) : JobW'(rand_below(StepHotJobs));
+        step.data  = StepDataW'(rand64());
+        step_valid = (rand_below(100) < 64'(sq_push_pct));
+        pop        = head_valid && (rand_below(100) < 64'(sq_pop_pct));
+
+        #ResetDelay;
+        if (model.size() != 0) begin
+          check(head_dead == (model[0].killed || abort[model[0].step.job]), $sformatf(
+                "step queue %0d: head_dead", Depth));
+          if (pop && head_dead) sq_dead_popped[q]++;
+        end
+
+        push = step_valid && step_ready;
+        foreach (model[e]) begin
+          if (abort[model[e].step.job]) model[e].killed = 1'b1;
+        end
+        if (pop) void'(model.pop_front());
+        if (push) model.push_back('{step: step, killed: 1'b0});
+      end else begin
+        after_reset = 1'b0;
+        step_valid  = 1'b0;
+        abort       = '0;
+        pop         = 1'b0;
+      end
+    end
+  end
+
+  task automatic test_step_queue();
+    int unsigned pct[3][2] = '{'{50, 50}, '{90, 30}, '{30, 90}};
+    for (int unsigned phase = 0; phase < 3; phase++) begin
+      sq_push_pct = pct[phase][0];
+      sq_pop_pct  = pct[phase][1];
+      sq_run      = 1'b1;
+      repeat (StepCycles / 3) @(negedge clk);
+    end
+
+    // reset in mid-traffic, then traffic from the first cycle after it
+    sq_push_pct = 70;
+    sq_pop_pct  = 50;
+    @(negedge clk);
+    #ResetDelay rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    #ResetDelay rst_n = 1'b1;
+    repeat (StepCycles / 10) @(negedge clk);
+    sq_run = 1'b0;
+    @(negedge clk);
+
+    for (int unsigned q = 0; q < NumStepQueues; q++) begin
+      check(sq_full_seen[q] != 0 && sq_dead_popped[q] != 0, $sformatf(
+            "step queue %0d reached full and popped a dead head", StepDepths[q]));
     end
   endtask
 
@@ -607,6 +763,7 @@ module tb_vz_common;
     passed   = 0;
     failed   = 0;
     fifo_run = 1'b0;
+    sq_run   = 1'b0;
     ram_fill = 1'b0;
     ram_run  = 1'b0;
     rst_n    = 1'b0;
@@ -623,6 +780,7 @@ module tb_vz_common;
     if (selected("agu")) test_agu();
     if (selected("ram")) test_ram();
     if (selected("ram_old_word")) test_ram_old_word();
+    if (selected("step_queue")) test_step_queue();
     end_tests();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,5 +1,5 @@
 # =============================================================================
-# unit.mk : SECDED, FIFO, address generator and RAM unit test
+# unit.mk : unit test of the common library modules
 # =============================================================================
 
 COMMON_SRC := rtl/pkg/vz_pkg.sv $(shell cat rtl/common/common.f) $(wildcard dv/macros/*.sv) \
