@@ -1806,7 +1806,11 @@ execution unit (load, store, NTT, vector, automorphism, basis conversion) and
 takes a ready bit from each; a command moves when both are high, at most one
 per cycle. The command carries the job entry, attempt, step index, queue, log
 N, region base page and size in slots, the write window and the raw 16-word
-step record. Each unit queues commands internally.
+step record. Each unit queues commands internally. The NTT, vector,
+automorphism and basis conversion units each hold up to two commands in a
+step queue of the same design, which is ready while an entry is free and
+hands its oldest command to the unit's limb set-up. A queued command whose
+entry is masked by ``abort_mask`` is dropped from the head without starting.
 
 The store engine also drives ``store_room[j]``, one bit per entry, high
 while entry j holds fewer than two STORE steps. The command processor picks a
