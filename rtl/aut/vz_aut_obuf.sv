@@ -47,55 +47,52 @@ module vz_aut_obuf
   localparam int unsigned CountW = $clog2(OutDepth + 1);
   localparam int unsigned Slots = 2;
 
+  // RAM groups of whole 46-bit macros, the register file that the RAM
+  // wrapper picks at this depth, so that the split adds no macro
+  localparam int unsigned MacroW = 46;
+  localparam int unsigned Groups = 8;
+  localparam int unsigned GroupW = ((EntryW + MacroW - 1) / MacroW + Groups - 1) / Groups * MacroW;
+  localparam int unsigned LastW = EntryW - (Groups - 1) * GroupW;
+
+  if (EntryW <= (Groups - 1) * GroupW || LastW > GroupW) begin : gen_group_check
+    $error("vz_aut_obuf: the entry does not split into the RAM groups");
+  end
+
   // ===========================================================================
   // RAM queue
   // ===========================================================================
 
-  logic                ram_rd;
-  logic   [  PtrW-1:0] wr_ptr_q;
-  logic   [  PtrW-1:0] rd_ptr_q;
-  logic   [CountW-1:0] count_q;
-  logic                out_valid_q;
-  logic                out_take;
-  entry_t              push_entry;
-  entry_t              ram_entry;
+  logic                          ram_rd_q;
+  logic [Groups-1:0]             group_rd_q;
+  logic [Groups-1:0][  PtrW-1:0] group_ptr_q;
+  logic             [  PtrW-1:0] wr_ptr_q;
+  logic             [CountW-1:0] count_q;
+  logic                          out_valid_q;
+  entry_t                        push_entry;
+  entry_t                        ram_entry;
+  logic             [EntryW-1:0] push_bits;
+  logic             [EntryW-1:0] ram_bits;
 
   assign push_entry = '{ctx: push_ctx_i, row: push_row_i, data: push_data_i, res: push_res_i};
+  assign push_bits  = push_entry;
+  assign ram_entry  = ram_bits;
 
-  vz_ram_1r1w #(
-    .Depth(OutDepth),
-    .Width(EntryW)
-  ) u_ram (
-    .clk_i    (clk_i),
-    .wr_en_i  (push_valid_i),
-    .wr_addr_i(wr_ptr_q),
-    .wr_data_i(push_entry),
-    .rd_en_i  (ram_rd),
-    .rd_addr_i(rd_ptr_q),
-    .rd_data_o(ram_entry)
-  );
+  // each group reads with its own enable and address registers
+  for (genvar g = 0; g < Groups; g++) begin : gen_group
+    localparam int unsigned Width = (g == Groups - 1) ? LastW : GroupW;
 
-  // The RAM output holds its row until the next read, so it is a third
-  // stage. Reads and slot loads then depend on registered state only, and
-  // the write grant reaches neither the macro enables nor the slot enables.
-  assign ram_rd = (count_q != '0) && (!out_valid_q || out_take);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q    <= '0;
-      rd_ptr_q    <= '0;
-      count_q     <= '0;
-      out_valid_q <= 1'b0;
-    end else begin
-      out_valid_q <= ram_rd || (out_valid_q && !out_take);
-      count_q     <= count_q + CountW'(push_valid_i) - CountW'(ram_rd);
-      if (push_valid_i) begin
-        wr_ptr_q <= (wr_ptr_q == PtrW'(OutDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (ram_rd) begin
-        rd_ptr_q <= (rd_ptr_q == PtrW'(OutDepth - 1)) ? '0 : rd_ptr_q + 1'b1;
-      end
-    end
+    vz_ram_1r1w #(
+      .Depth(OutDepth),
+      .Width(Width)
+    ) u_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(push_bits[g*GroupW+:Width]),
+      .rd_en_i  (group_rd_q[g]),
+      .rd_addr_i(group_ptr_q[g]),
+      .rd_data_o(ram_bits[g*GroupW+:Width])
+    );
   end
 
   // ===========================================================================
@@ -104,9 +101,11 @@ module vz_aut_obuf
 
   // packed, so that synthesis keeps the slots as registers
   logic   [Slots-1:0] slot_valid_q;
+  logic   [Slots-1:0] slot_valid_next;
   entry_t [Slots-1:0] slot_q;
   logic               fill_ptr_q;
   logic               head_ptr_q;
+  logic               out_take;
   logic               head_valid;
   entry_t             head;
   logic               head_drop;
@@ -120,16 +119,18 @@ module vz_aut_obuf
   assign head_drop = ctx_dead_i[head.ctx];
   assign pop = head_valid && (head_drop || spad_wr_gnt_i);
 
+  for (genvar s = 0; s < Slots; s++) begin : gen_slot_next
+    assign slot_valid_next[s] = (slot_valid_q[s] && !(pop && (head_ptr_q == 1'(s)))) ||
+                                (out_take && (fill_ptr_q == 1'(s)));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
       fill_ptr_q   <= 1'b0;
       head_ptr_q   <= 1'b0;
     end else begin
-      for (int unsigned s = 0; s < Slots; s++) begin
-        slot_valid_q[s] <= (slot_valid_q[s] && !(pop && (head_ptr_q == 1'(s)))) ||
-                           (out_take && (fill_ptr_q == 1'(s)));
-      end
+      slot_valid_q <= slot_valid_next;
       if (out_take) begin
         fill_ptr_q <= !fill_ptr_q;
       end
@@ -146,6 +147,65 @@ module vz_aut_obuf
       end
     end
   end
+
+  // ===========================================================================
+  // Read one cycle ahead
+  // ===========================================================================
+
+  // The RAM output holds its row until the next read, so it is a third
+  // stage. The read of the next cycle is decided from this cycle's state and
+  // moves and registered, once for the count and once per RAM group, so
+  // that no gate drives the enables of every macro and the write grant
+  // reaches neither the macros nor the slot enables. It is the read that
+  // the next cycle's occupancy asks for, so rows move in the same cycles as
+  // with a read formed in its own cycle.
+  logic out_held;
+  logic slots_full_next;
+  logic rd_after_read;
+  logic rd_after_idle;
+
+  assign out_held = out_valid_q && !out_take;
+  assign slots_full_next = &slot_valid_next;
+
+  // a read now fills the RAM output, so the next read needs a free slot
+  assign rd_after_read = (push_valid_i || (count_q > CountW'(1))) && !slots_full_next;
+  assign rd_after_idle = (push_valid_i || (count_q != '0)) && (!out_held || !slots_full_next);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q    <= '0;
+      count_q     <= '0;
+      out_valid_q <= 1'b0;
+      ram_rd_q    <= 1'b0;
+    end else begin
+      ram_rd_q    <= ram_rd_q ? rd_after_read : rd_after_idle;
+      out_valid_q <= ram_rd_q || out_held;
+      count_q     <= count_q + CountW'(push_valid_i) - CountW'(ram_rd_q);
+      if (push_valid_i) begin
+        wr_ptr_q <= (wr_ptr_q == PtrW'(OutDepth - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Every copy steps from its own value, so that synthesis cannot merge the
+  // copies back into one register.
+  for (genvar g = 0; g < Groups; g++) begin : gen_group_rd
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_rd_q[g]  <= 1'b0;
+        group_ptr_q[g] <= '0;
+      end else begin
+        group_rd_q[g] <= group_rd_q[g] ? rd_after_read : rd_after_idle;
+        if (group_rd_q[g]) begin
+          group_ptr_q[g] <= (group_ptr_q[g] == PtrW'(OutDepth - 1)) ? '0 : group_ptr_q[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Write request
+  // ===========================================================================
 
   // every bank writes the same row
   assign spad_wr_req_o = '{
@@ -196,7 +256,19 @@ module vz_aut_obuf
 
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_valid_i |-> (count_q < CountW'(OutDepth)) || ram_rd);
+    push_valid_i |-> (count_q < CountW'(OutDepth)) || ram_rd_q);
+
+  a_read_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_rd_q |-> (count_q != '0));
+
+  // the read decided a cycle ahead is the one the occupancy asks for now
+  a_read_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_rd_q == ((count_q != '0) && (!out_valid_q || out_take)));
+
+  a_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (group_rd_q == {Groups{ram_rd_q}}) && (group_ptr_q == {Groups{group_ptr_q[0]}}));
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
