@@ -153,12 +153,10 @@ module vz_aut_obuf
   // ===========================================================================
 
   // The RAM output holds its row until the next read, so it is a third
-  // stage. The read of the next cycle is decided from this cycle's state and
-  // moves and registered, once for the count and once per RAM group, so
-  // that no gate drives the enables of every macro and the write grant
-  // reaches neither the macros nor the slot enables. It is the read that
-  // the next cycle's occupancy asks for, so rows move in the same cycles as
-  // with a read formed in its own cycle.
+  // stage. The next cycle's read is decided now and registered once for the
+  // count and once per RAM group, so that no gate drives the enables of
+  // every macro. It is the read that the next cycle's occupancy asks for,
+  // so rows move in the same cycles as with a read formed in its own cycle.
   logic out_held;
   logic slots_full_next;
   logic rd_after_read;
