@@ -387,12 +387,13 @@ are in no row.
 The rows of the basis conversion unit and of its two lane blocks,
 ``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
 alone, which gave the same ``vz_bcu_mac`` figures as the first. The rows of
-the load and store engines, the automorphism unit and the integrity unit
-come from a third run of those units alone, one at a time, after the
-changes to the load engine's write client and the automorphism unit's
-result buffer described below, and with the store engine taking up to
-sixteen STORE steps. The other rows come from the first run. The
-scratchpad row was measured on the present arbitration.
+the load and store engines and the integrity unit come from a third run of
+those units alone, one at a time, after the change to the load engine's
+write client described below, and with the store engine taking up to
+sixteen STORE steps. The automorphism row comes from a fourth run of that
+unit alone, after the second change to its result buffer described below.
+The other rows come from the first run. The scratchpad row was measured on
+the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -519,14 +520,14 @@ scratchpad row was measured on the present arbitration.
      - ``u_vmu.in_valid_q$_DFF_PN0_/QN`` to ``u_vmu.gen_lane[0].u_lane/in_valid_i``
    * - aut
      - 1
-     - 463,364
-     - 54,948
+     - 464,605
+     - 54,992
      - 109
      - 160,448
-     - 68,743
-     - -2,002
-     - +1,015
-     - ``u_aut.u_obuf.count_q[1]$_DFF_PN0_/QN`` to ``u_aut.u_obuf.rd_ptr_q[0]$_DFFE_PN0P_/D``
+     - 68,865
+     - 0
+     - +1,149
+     - ``u_aut.u_obuf.head_ptr_q$_DFFE_PN0P_/QN`` to ``u_spad/wr_req_i[16391]``
    * - bcu
      - 1
      - 109,282
@@ -549,19 +550,18 @@ scratchpad row was measured on the present arbitration.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,347,445
-     - 920,242
+     - 14,348,686
+     - 920,286
      - 564
      - 2,199,360
-     - 1,887,647
-     - -2,002
+     - 1,887,769
+     - 0
      - +1,013
      -
 
-The command processor, load and store engines, scratchpad, NTT, vector,
-conversion and integrity units and every repeated block meet 360 MHz at
-both corners before placement. The automorphism unit misses at the slow
-corner, and the design totals carry its worst slack.
+Every unit and repeated block meets 360 MHz at both corners before
+placement. The automorphism unit meets it at the slow corner with no
+margin (0 ps), and the design totals carry that slack.
 
 The paths that missed in the first run and their state are listed below.
 
@@ -585,8 +585,8 @@ The paths that missed in the first run and their state are listed below.
        which enable the head and skid registers, the RAM macros and the
        read pointer; the net has 117 loads and is timed unbuffered
        (1,763 ps on one NOR2 cell)
-     - restructured in the RTL (see below), -2,002 ps in the third run on
-       the RAM read enable
+     - restructured in the RTL twice (see below), -2,002 ps in the third
+       run on the RAM read enable, 0 ps in the fourth run
 
 The load engine's write client now forms, for every port and every class
 (eight bank groups and the descriptor port), the oldest buffered beat of
@@ -660,6 +660,30 @@ cell takes 3,490 ps with a 7.5 ns output slew, and the three cells in front
 of it take 178 ps. The path is therefore one of the unbuffered nets
 described below, and it is reported as measured.
 
+The buffer now decides its RAM read one cycle ahead. The read of the next
+cycle is formed from the entry count, the RAM output stage, the slots and
+the present cycle's push and pop, and is held in nine registers, one for
+the count and one for each of eight RAM groups. The RAM is split into those
+groups along whole macros (seven of 14 and one of 11, still 109 in all),
+and each group has its own read enable and read address registers, so no
+register drives more than 14 macros. Every copy steps from its own value,
+which keeps Yosys from merging the copies. The registered read is the one
+that the occupancy asks for in its own cycle, which the buffer asserts, so
+rows move in the same cycles as before, and ``make test-aut`` logs the same
+events in the same cycles. The write grant now reaches the D inputs of the
+nine read registers, and still neither the macros nor the slot enables.
+
+In the fourth run the unit meets 360 MHz at both corners, with 0 ps at the
+slow corner, +1,149 ps at the fast corner and no failing endpoint. A
+timing query on the same netlist gives +2,409 ps at the read enables of
+the macros, +2,412 ps at their read addresses and +434 ps at the worst
+register inside the buffer, at the slow corner. The worst paths start at
+the head pointer of the two slots, which selects the 5,008-bit head, and
+end at the scratchpad's write request. ABC buffers the select as a chain
+of an inverter and 33 buffers and maps the path to the clock period, so
+its slack is exactly zero and leaves nothing for wires. The unit holds
+1,241 cells and 44 flip-flops more than in the third run.
+
 Each run's Yosys wall time and peak memory are listed below. The runs of
 the first ``make synth`` added up to 184 minutes, two or three at a time
 beside test builds on a machine whose load average stayed between 10 and
@@ -667,7 +691,9 @@ beside test builds on a machine whose load average stayed between 10 and
 ``make synth-unit`` at a time beside other people's builds, with the load
 average between 7 and 29. The load engine's synthesis step after
 elaboration took 102 minutes at 62% of one core, and its whole
-``make synth-unit`` took 106 minutes, below the two-hour cap.
+``make synth-unit`` took 106 minutes, below the two-hour cap. The fourth
+run, of the automorphism unit alone, had the load average between 19 and
+31, and its whole ``make synth-unit`` took 42 minutes.
 
 .. list-table:: Run time and memory of each run (``make synth``)
    :header-rows: 1
@@ -698,7 +724,7 @@ elaboration took 102 minutes at 62% of one core, and its whole
      - 8.4 min
      - 3.1 GiB
    * - aut
-     - 14.2 min, 11.5 min in the third run
+     - 14.2 min, 11.5 min in the third run, 35.7 min in the fourth run
      - 3.1 GiB
    * - integrity
      - 5.8 min, 5.9 min in the third run
@@ -1219,8 +1245,8 @@ The following were not run, and no figure above depends on them.
 * A second run of the command processor,
   scratchpad, NTT and vector units and of the blocks whose rows come from
   the first run.
-* Timing of the automorphism unit's result buffer with its read enable
-  buffered or duplicated.
+* Timing of the automorphism unit with the head select of its result
+  buffer replicated.
 * Layout of the whole of ``vz_top``, which does not fit the machine's
   memory.
 * Layout of the vector lane, the conversion lane, the integrity unit and
