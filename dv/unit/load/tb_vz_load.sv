@@ -119,6 +119,11 @@ module tb_vz_load;
     end
   endtask
 
+  // an injected fault that the engine never took has tested nothing
+  task automatic check_injected(input longint unsigned injected, input string what);
+    check(injected != 0, $sformatf("%s: %0d faults injected and taken by the engine", what, injected));
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == WatchdogCycles) begin
@@ -563,8 +568,10 @@ module tb_vz_load;
   // Modulus table and producer counts
   // ===========================================================================
 
-  bit          mod_ded [NumModuli];
-  logic [6:0]  prog_tbl [NumJobs][16];
+  bit              mod_ded [NumModuli];
+  // lookups answered with the injected double error
+  longint unsigned ded_answers;
+  logic [6:0]      prog_tbl [NumJobs][16];
 
   always @(posedge clk) begin
     int unsigned     m;
@@ -578,6 +585,7 @@ module tb_vz_load;
     mod_rsp             <= '0;
     mod_rsp.valid       <= mod_req.valid;
     mod_rsp.ded         <= mod_req.valid && mod_ded[m];
+    if (mod_req.valid && mod_ded[m]) ded_answers++;
     mod_rsp.entry.q     <= 32'(q);
     mod_rsp.entry.mu    <= 33'(num / 128'(q));
     mod_rsp.entry.k     <= 6'(k);
@@ -612,6 +620,8 @@ module tb_vz_load;
   longint unsigned ar_log_addr [$];
   int unsigned     ar_log_job [$];
   longint unsigned ar_log_cycle [$];
+  // R beats handed over with an error response
+  longint unsigned err_beats;
 
   function automatic int job_of(input longint unsigned addr);
     if (addr >= DescWindow) return -1;
@@ -691,6 +701,7 @@ module tb_vz_load;
         ar_seen[p] = ar_valid[p] && !ar_ready[p];
 
         if (r_valid[p] && r_ready[p]) begin
+          if (r[p].resp != AxiRespOkay) err_beats++;
           outst[p][cur[p]].next++;
           if (outst[p][cur[p]].next > outst[p][cur[p]].len) begin
             outst[p].delete(cur[p]);
@@ -1590,12 +1601,15 @@ module tb_vz_load;
   endtask
 
   task automatic t_descriptor_error;
-    int unsigned k;
+    int unsigned     k;
+    longint unsigned start;
     for (int unsigned b = 0; b < 16; b++) mem[(DescWindow + 8192) / 64 + b] = {16{$urandom}};
     mem_resp[(DescWindow + 8192) / 64 + 9] = AxiRespDecErr;
     desc_log.delete();
+    start = err_beats;
     send_desc(3, DescWindow + 8192);
     wait_cycles(400);
+    check_injected(err_beats - start, "descriptor DECERR");
     k = 0;
     foreach (desc_log[i]) begin
       check(desc_log[i].slot == 2'd3 && desc_log[i].beat == 4'(k) &&
@@ -1658,20 +1672,24 @@ module tb_vz_load;
   endtask
 
   task automatic t_slverr;
-    LoadCase c;
+    LoadCase         c;
+    longint unsigned start;
     c = new("slverr", 15, 12, 2, 48, 2);
     build_case(c);
     mem_resp[(c.burst_mem[1*c.nb + 3] >> 6) + 5] = AxiRespSlvErr;
+    start = err_beats;
     send_case(c);
     expect_error(c, CauseReadSlvErr, 1, 20000);
+    check_injected(err_beats - start, c.name);
     check(err_log[err_log.size()-1].detail == 64'(c.burst_mem[1*c.nb + 3] + 5 * 64),
           "slverr detail is the beat address");
   endtask
 
   // every read of one job fails while another job keeps loading
   task automatic t_decerr_storm;
-    LoadCase a;
-    LoadCase b;
+    LoadCase         a;
+    LoadCase         b;
+    longint unsigned start;
     a = new("decerr storm", 16, 12, 3, 48, 3);
     b = new("beside the storm", 17, 12, 4, 52, 4);
     build_case(a);
@@ -1680,9 +1698,11 @@ module tb_vz_load;
       for (int k = 0; k < 16; k++) mem_resp[(a.burst_mem[i] >> 6) + k] = AxiRespDecErr;
     end
     for (int i = 0; i < a.trl_mem.size(); i++) mem_resp[a.trl_mem[i] >> 6] = AxiRespDecErr;
+    start = err_beats;
     send_case(b);
     send_case(a);
     expect_error(a, CauseReadDecErr, -1, 20000);
+    check_injected(err_beats - start, a.name);
     wait_done(b, 20000);
   endtask
 
@@ -1798,14 +1818,17 @@ module tb_vz_load;
   endtask
 
   task automatic t_mod_ded;
-    LoadCase c;
+    LoadCase         c;
+    longint unsigned start;
     c = new("modulus double error", 22, 12, 3, 48, 3);
     c.first_mod = 40;
     build_case(c);
     mod_ded[41] = 1'b1;
+    start = ded_answers;
     send_case(c);
     expect_error(c, CauseModDed, 1, 20000);
     mod_ded[41] = 1'b0;
+    check_injected(ded_answers - start, c.name);
   endtask
 
   // reset with reads outstanding, then a load from the first cycle after it
@@ -2037,11 +2060,14 @@ module tb_vz_load;
     KeyCase          k;
     int              idx;
     longint unsigned a;
+    longint unsigned start;
     k = new("key slverr on the last trailer", 7, 12, 2, 1, 12, 2, 1, 1);
     build_key(k);
     a = k.trl_addr(k.limbs - 1);
     mem_resp[a >> 6] = AxiRespSlvErr;
+    start = err_beats;
     key_run(k, 20000);
+    check_injected(err_beats - start, k.name);
     side_error(k.name, k.job, k.attempt, k.step, CauseReadSlvErr, k.limbs - 1, k.err_base, idx,
                100);
     if (idx >= 0) check(err_log[idx].detail == 64'(a), "key slverr detail is the trailer address");
@@ -2052,7 +2078,9 @@ module tb_vz_load;
     build_key(k);
     a = k.limb_addr(k.limbs - 1) + 1024 * (k.bpl - 1) + 64 * 15;
     mem_resp[a >> 6] = AxiRespSlvErr;
+    start = err_beats;
     key_run(k, 20000);
+    check_injected(err_beats - start, k.name);
     side_error(k.name, k.job, k.attempt, k.step, CauseReadSlvErr, k.limbs - 1, k.err_base, idx,
                100);
     if (idx >= 0) check(err_log[idx].detail == 64'(a), "key slverr detail is the beat address");
@@ -2246,6 +2274,8 @@ module tb_vz_load;
     failed        = 0;
     cycle         = 0;
     stray_reports = 0;
+    err_beats     = 0;
+    ded_answers   = 0;
     step_refused  = 0;
     beats_seen    = 0;
     auto_abort    = 1'b1;
