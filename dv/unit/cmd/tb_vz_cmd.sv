@@ -1970,6 +1970,7 @@ module tb_vz_cmd;
     put_desc(4, w, exp_ok(w[0], 0));
     doorbell(4);
     wait_done(50000, "completion rewrite");
+    check(cpl_fail_left[4] == 0, "both completion write errors injected");
     rd(qreg(4, QStatus), d);
     check(!d[0], "queue running after rewrites");
 
@@ -1982,6 +1983,7 @@ module tb_vz_cmd;
     doorbell(4);
     t0 = cycle;
     while (cpl_fail_left[4] != 0 && cycle - t0 < 50000) @(posedge clk);
+    check(cpl_fail_left[4] == 0, "three completion write errors injected");
     repeat (500) @(posedge clk);
     rd(qreg(4, QStatus), d);
     check(d[0] && d[15:8] == CauseCplWrite, $sformatf("queue stopped with CPL_WRITE (%h)", d));
@@ -2023,6 +2025,8 @@ module tb_vz_cmd;
     desc_err_left[desc_addr(7, 1)] = 1;
     doorbell(7);
     wait_done(50000, "refetch within the limit");
+    check(desc_bad_left[desc_addr(7, 0)] == 0 && desc_err_left[desc_addr(7, 1)] == 0,
+          "descriptor checksum and read errors injected");
     check(desc_fetch_count[desc_addr(7, 0)] == 3 && desc_fetch_count[desc_addr(7, 1)] == 2,
           "descriptors fetched again");
 
@@ -2036,6 +2040,7 @@ module tb_vz_cmd;
     doorbell(7);
     t0 = cycle;
     while (desc_bad_left[desc_addr(7, 2)] != 0 && cycle - t0 < 50000) @(posedge clk);
+    check(desc_bad_left[desc_addr(7, 2)] == 0, "three descriptor checksum errors injected");
     repeat (1000) @(posedge clk);
     rd(qreg(7, QStatus), d);
     check(d[0] && d[15:8] == CauseDescChecksum, $sformatf("queue stopped, DESC_CHECKSUM (%h)", d));
@@ -2053,6 +2058,7 @@ module tb_vz_cmd;
     doorbell(7);
     t0 = cycle;
     while (desc_err_left[desc_addr(7, 4)] != 0 && cycle - t0 < 50000) @(posedge clk);
+    check(desc_err_left[desc_addr(7, 4)] == 0, "descriptor read error injected");
     repeat (500) @(posedge clk);
     rd(qreg(7, QStatus), d);
     check(d[0] && d[15:8] == CauseDescRead, "queue stopped, DESC_READ");
