@@ -1376,10 +1376,17 @@ module tb_vz_store;
     compare_mem(er, "ready step beside a waiting step");
     check(busy[28] && limbs_seen[28] == 0 && aws_in(sw) == 0,
           "waiting step has issued nothing while its producer has not started");
+    // The memory refuses AW, W and grants at random and answers B up to
+    // MaxBLat cycles late, so a limb can take over 200 cycles. Each limb is
+    // given the watchdog budget, and the step must then hold at it.
     for (int i = 0; i < 3; i++) begin
       prod_count[28] = i + 1;
+      t0 = cycle;
+      while (limbs_seen[28] != i + 1 && cycle - t0 < WdogBudget) @(posedge clk);
+      check(limbs_seen[28] == i + 1, $sformatf(
+            "waiting step follows its producer to limb %0d within %0d cycles", i, WdogBudget));
       repeat (200) @(posedge clk);
-      check(limbs_seen[28] == i + 1, $sformatf("waiting step follows its producer to limb %0d", i));
+      check(limbs_seen[28] == i + 1, $sformatf("waiting step holds at limb %0d", i));
     end
     wait_idle(28);
     compare_mem(ew, "waiting step after its producer");
