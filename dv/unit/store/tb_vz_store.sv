@@ -111,6 +111,11 @@ module tb_vz_store;
     end
   endtask
 
+  // an injected fault that the engine never took has tested nothing
+  task automatic check_injected(input longint unsigned injected, input string what);
+    check(injected != 0, $sformatf("%s: %0d faults injected and taken by the engine", what, injected));
+  endtask
+
   // ===========================================================================
   // Reference functions, written from the specification
   // ===========================================================================
@@ -195,8 +200,10 @@ module tb_vz_store;
   int unsigned grant_pct = 80;
   bit          ntt_beside = 0;
   logic [SpadGroups-1:0] grant_roll;
-  bit          poison_on = 0;
-  int unsigned poison_row = 0;
+  bit              poison_on = 0;
+  int unsigned     poison_row = 0;
+  // read responses that carried the poison
+  longint unsigned poison_rsps = 0;
 
   logic [2:0]                              sp_v;
   logic [NumBanks-1:0]                     sp_en  [3];
@@ -306,6 +313,7 @@ module tb_vz_store;
     sp_row[1]  <= sp_row[0];
     sp_en[2]   <= sp_en[1];
     sp_row[2]  <= sp_row[1];
+    if (spad_rsp.valid && spad_rsp.poison != '0) poison_rsps++;
   end
 
   always_comb begin
@@ -323,9 +331,11 @@ module tb_vz_store;
   // Modulus table and producer progress
   // ===========================================================================
 
-  bit          ded_on = 0;
-  int unsigned ded_index = 0;
-  int unsigned prod_count [NumJobs];
+  bit              ded_on = 0;
+  int unsigned     ded_index = 0;
+  int unsigned     prod_count [NumJobs];
+  // lookups answered with the injected double error
+  longint unsigned ded_answers = 0;
 
   // the answer follows the query in the same cycle
   always_comb begin
@@ -335,6 +345,7 @@ module tb_vz_store;
   always @(posedge clk) begin
     mod_rsp.valid           <= mod_req.valid;
     mod_rsp.ded             <= ded_on && (mod_req.index == ModIdxW'(ded_index));
+    if (mod_req.valid && ded_on && (mod_req.index == ModIdxW'(ded_index))) ded_answers++;
     mod_rsp.entry.q         <= mod_q(mod_req.index);
     mod_rsp.entry.mu        <= mod_mu(mod_req.index);
     mod_rsp.entry.k         <= bit_len(mod_q(mod_req.index));
@@ -404,6 +415,8 @@ module tb_vz_store;
   b_rec_t b_q0[$], b_q1[$], b_q2[$], b_q3[$];
   bit [511:0] mem [longint unsigned];
   bit [1:0]   err_at [longint unsigned];
+  // B responses handed over with an error
+  longint unsigned err_b = 0;
   int unsigned aw_pct = 75;
   int unsigned w_pct = 80;
   bit          aw_hold = 0;
@@ -454,6 +467,7 @@ module tb_vz_store;
       wid_next++;
     end
     if (b_valid[p] && b_ready[p]) begin
+      if (b[p].resp != AxiRespOkay) err_b++;
       b_valid[p] <= 1'b0;
     end
     if (!b_valid[p] || b_ready[p]) begin
@@ -994,7 +1008,8 @@ module tb_vz_store;
   endtask
 
   task automatic t_errors();
-    tb_step_t s;
+    tb_step_t        s;
+    longint unsigned start;
 
     s = default_step(10);
     s.limbs    = 3;
@@ -1020,18 +1035,22 @@ module tb_vz_store;
     s.limbs   = 3;
     ded_on    = 1;
     ded_index = s.first_mod + 1;
+    start     = ded_answers;
     t_check_fail("modulus double error", s, CauseModDed);
     ded_on = 0;
+    check_injected(ded_answers - start, "modulus double error");
   endtask
 
   task automatic t_poison();
-    tb_step_t s;
+    tb_step_t        s;
+    longint unsigned start;
     s = default_step(14);
     s.limbs    = 3;
     s.page     = 80;
     // row of limb 1 (region words 4096 to 8191)
     poison_row = 80 * 32 + 40;
     poison_on  = 1;
+    start      = poison_rsps;
     events.delete();
     limbs_seen[14] = 0;
     send_step(s);
@@ -1041,6 +1060,7 @@ module tb_vz_store;
     wait_idle(14);
     abort_mask[14] <= 1'b0;
     poison_on = 0;
+    check_injected(poison_rsps - start, "poisoned read");
     check(events.size() == 1 && events[0].limb == 1, "poisoned read reported once, on limb 1");
     check(limbs_seen[14] <= 1, "no report from the poisoned limb on");
   endtask
@@ -1090,10 +1110,11 @@ module tb_vz_store;
   endtask
 
   task automatic t_last_slverr();
-    tb_step_t   s;
-    burst_t     bursts[$];
-    int         fl;
-    int         fc;
+    tb_step_t        s;
+    burst_t          bursts[$];
+    int              fl;
+    int              fc;
+    longint unsigned start;
     s = default_step(18);
     s.limbs = 2;
     s.page  = 120;
@@ -1103,8 +1124,10 @@ module tb_vz_store;
     limbs_seen[18]   = 0;
     event_at[18]     = 0;
     busy_fell_at[18] = 0;
+    start            = err_b;
     send_step(s);
     wait_idle(18);
+    check_injected(err_b - start, "SLVERR on the last B");
     check(count_events(18, CauseWriteSlvErr) == 1 && events.size() == 1,
           "SLVERR on the last B reported once");
     check(event_at[18] != 0 && event_at[18] <= busy_fell_at[18], $sformatf(
@@ -1123,10 +1146,11 @@ module tb_vz_store;
 
   // DECERR in limb 0 while later limbs complete: none of them is reported
   task automatic t_decerr();
-    tb_step_t s;
-    burst_t   bursts[$];
-    int       fl;
-    int       fc;
+    tb_step_t        s;
+    burst_t          bursts[$];
+    int              fl;
+    int              fc;
+    longint unsigned start;
     s = default_step(19);
     s.limbs      = 3;
     s.page       = 130;
@@ -1136,6 +1160,7 @@ module tb_vz_store;
     err_at[bursts[3].addr] = AxiRespDecErr;
     events.delete();
     limbs_seen[19] = 0;
+    start          = err_b;
     send_step(s);
     while (aw_log.size() == 0 || count_events(19, CauseWriteDecErr) == 0) @(posedge clk);
     // a late abort, so that the limbs behind the failed one finish first
@@ -1144,17 +1169,20 @@ module tb_vz_store;
     wait_idle(19);
     abort_mask[19] <= 1'b0;
     err_at.delete();
+    check_injected(err_b - start, "DECERR in limb 0");
     check(events.size() == 1 && events[0].cause == CauseWriteDecErr && events[0].limb == 0,
           "DECERR reported once on limb 0");
     check(limbs_seen[19] == 0, "no limb reported behind a failed limb");
   endtask
 
   task automatic t_completion();
-    bit [511:0] data;
+    bit [511:0]      data;
+    longint unsigned start;
     for (int k = 0; k < 3; k++) begin
       data = {16{32'hc0de_0000 + 32'(k)}};
       cpl_seen.delete();
       if (k == 2) err_at[64'h0000_0200_0000_0040*(k+1)] = AxiRespDecErr;
+      start = err_b;
       cpl_req.valid <= 1'b1;
       cpl_req.queue <= QueueW'(k + 3);
       cpl_req.addr  <= AxiAddrW'(64'h0000_0200_0000_0040 * (k + 1));
@@ -1165,6 +1193,7 @@ module tb_vz_store;
       while (cpl_seen.size() == 0) @(posedge clk);
       check(cpl_seen[0].queue == QueueW'(k + 3) && cpl_seen[0].ok == (k != 2), $sformatf(
             "completion response %0d", k));
+      if (k == 2) check_injected(err_b - start, "DECERR on a completion record");
       if (k != 2) begin
         check(mem.exists((64'h0000_0200_0000_0040 * (k + 1)) >> 6
               ) && mem[(64'h0000_0200_0000_0040*(k+1))>>6] == data, $sformatf(
