@@ -18,19 +18,27 @@ COV_MAKE   := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 # sources, which they can because they import no package.
 VL_COV     := --coverage-line --coverage-user dv/cov/cov_points.sv
 
-.PHONY: coverage cov-runs cov-top $(addprefix cov-unit-,$(COV_UNITS))
+.PHONY: coverage cov-report cov-runs cov-top $(addprefix cov-unit-,$(COV_UNITS))
 
 # =============================================================================
 # Entry point: run everything, merge, report
 # =============================================================================
 
 coverage:
-	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_BUILD)/annotate $(COV_TB_BIN) $(COV_TB_BIN_FULL) \
-	  $(COV_BUILD)/merged.dat
+	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_TB_BIN) $(COV_TB_BIN_FULL)
 	@mkdir -p $(COV_DATA)/failed $(COV_LOGS)
 	@cat $(TB_LIST) $(TB_LONG_LIST) > $(COV_CASES)
 	@date +%s > $(COV_LOGS)/start
 	@$(COV_MAKE) -j $(COV_PAR) cov-runs
+	@$(COV_MAKE) cov-report; rc=$$?; \
+	echo "coverage run time $$(( $$(date +%s) - $$(cat $(COV_LOGS)/start) ))s"; \
+	exit $$rc
+
+# Merge and report the data files as they are. A unit run again with its
+# cov-unit target, or a case run again as in cov-top, replaces its own data
+# file, and this target then reports the run with it.
+cov-report:
+	@rm -rf $(COV_BUILD)/annotate $(COV_BUILD)/merged.dat $(COV_BUILD)/coverage.info
 	@shopt -s nullglob; dats=($(COV_DATA)/*.dat); \
 	if [ $${#dats[@]} -gt 0 ]; then \
 	  verilator_coverage -write $(COV_BUILD)/merged.dat "$${dats[@]}" && \
@@ -39,9 +47,7 @@ coverage:
 	    > $(COV_LOGS)/annotate.log; \
 	fi; \
 	$(PYTHON) dv/cov/cov_report.py --build $(COV_BUILD) --units "$(COV_UNITS)" \
-	  --cases $(COV_CASES) --known $(TB_KNOWN) --min $(COV_MIN); rc=$$?; \
-	echo "coverage run time $$(( $$(date +%s) - $$(cat $(COV_LOGS)/start) ))s"; \
-	exit $$rc
+	  --cases $(COV_CASES) --known $(TB_KNOWN) --min $(COV_MIN)
 
 # the top-level build is the longest, so it starts first
 cov-runs: cov-top $(addprefix cov-unit-,$(COV_UNITS))
