@@ -994,43 +994,43 @@ a load average of about 24.
      - 7.9 GiB
    * - autnet (``make pnr BLOCK=autnet``)
      - 39
-     - not finished
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 47 min, stopped
-     - 2.8 GiB
+     - 9,174
+     - 1,088
+     - 1,174
+     - +1,662
+     - +69
+     - +1,946
+     - +22
+     - 0
+     - 61 min on three threads, second attempt at 25% utilization
+     - 3.8 GiB
    * - vlane (``make pnr BLOCK=vlane``)
      - 128
-     - not run
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - 31,508
+     - 1,344
+     - 3,822
+     - +124
+     - +59
+     - +1,252
+     - +16
+     - 0
+     - 74 min on three threads
+     - 8.1 GiB
    * - blane (``make pnr BLOCK=blane``)
      - 64
-     - not run
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 
+     - 35,196
+     - 1,378
+     - 4,287
+     - +60
+     - +54
+     - +1,208
+     - +12
+     - 0
+     - 34 min on three threads
+     - 8.8 GiB
    * - integrity (``make pnr BLOCK=integrity``)
      - 1
-     - not run
+     - failed at clock tree synthesis
      - 
      - 
      - 
@@ -1038,7 +1038,7 @@ a load average of about 24.
      - 
      - 
      - 
-     - 
+     - 43 min, hold repair stopped at its buffer limit (RSZ-0060)
      - 
    * - cmd (``make pnr BLOCK=cmd``)
      - 1
@@ -1098,9 +1098,14 @@ first repair pass after 47 minutes in all, to free the machine for the
 butterfly, so it counts as one attempt that did not finish. A second
 attempt at a lower utilization was not made.
 
-The vector lane, the conversion lane, the integrity unit and the command
-processor were not laid out for lack of machine time. Their lines are in
-the table of runs and need only ``make pnr BLOCK=b``.
+The vector lane and the conversion lane route with no violation and meet
+setup and hold at both corners. The automorphism slice, laid out a second
+time at 25% utilization and a density of 0.40, also routes with no
+violation and meets both corners. The integrity unit failed at clock tree
+synthesis, where hold repair reached the resizer's buffer limit (RSZ-0060)
+after 43 minutes, and has no second attempt. The command processor, with
+493,771 cells after synthesis, was not laid out, because a run of that size
+takes far longer than a few hours on the build machine.
 
 Butterfly Netlist Simulation
 ----------------------------
