@@ -459,6 +459,10 @@ admission, retirement and abort are listed below.
    * - A completion record only after every write of its job is acknowledged
      - Ordering
      - ordering:cpl_after_writes
+   * - Old writes of a job retired with cause DRAIN_TIMEOUT may follow its
+       record
+     - Ordering, Abort, fence and retry
+     - errors:drain_timeout
    * - Completion ring full stops retiring, jobs still run
      - Ordering
      - queues:ring_full, queues:ring_full_others
@@ -472,12 +476,29 @@ admission, retirement and abort are listed below.
    * - Descriptor written between DR_HEAD and DR_TAIL
      - Ordering
      - not checked: not allowed
+   * - A job's extent, key material, constant block or window on a
+       descriptor or completion ring passes validation, and records of the
+       job's own queue replace its writes
+     - Ordering
+     - sharing:ring_overlap (a LOAD, a constant block and key material from
+       unused descriptor entries, a STORE over the whole completion ring
+       under three records); other meetings with ring entries in use are
+       free, and the model rejects them
    * - Ring base or size refused while the queue is enabled or holds a job
      - Ordering
      - apb:registers (enabled), queues:disabled (holds a job)
    * - WAIT_PREV admitted after every earlier job retired
      - Admission and regions
      - queues:wait_prev, queues:multi
+   * - Jobs of a queue admitted in ring order, a waiting job holding back
+       only its own queue
+     - Admission and regions
+     - sharing:wait_prev_holds (a short job behind a waiting WAIT_PREV job
+       stores nothing before the long job retires, another queue's job
+       retires first)
+   * - Admission order between queues
+     - Admission and regions
+     - not checked: not fixed
    * - A WAIT_PREV job reads and overwrites the data of the earlier jobs of
        its queue
      - Ordering
@@ -512,9 +533,17 @@ admission, retirement and abort are listed below.
    * - A region is freed at completion, before retirement
      - Steps and progress
      - ordering:free_at_completion
-   * - A page belongs to one job until it has completed or retired
+   * - The region of a FAULT job is freed and its fault record pushed at
+       the fault decision, before retirement
+     - Abort, fence and retry
+     - sharing:fault_free_early (FAULT_COUNT is 1 and another queue's job of
+       the whole scratchpad retires while the record's B is withheld)
+   * - A page belongs to one job until it has completed or its fault has
+       been decided, and a later owner reads back its own data
      - Ordering
-     - errors:region_neighbour, ordering:abort_read_late
+     - errors:region_neighbour, ordering:abort_read_late,
+       sharing:fault_late_read (late data of the quarantined job returns
+       after the later owner loaded the same words)
    * - Abort bound of 64 cycles: no new AR or AW, WSTRB zero
      - Abort, fence and retry
      - abort:ready_low, abort:decerr_flood

@@ -874,15 +874,19 @@ that already holds an entry takes another only while the free entries
 outnumber the queues holding none.
 
 A valid job is admitted when a region fits. A region is a contiguous run of
-16 KiB pages (REGION_SLOTS*N/4096 pages), allocated first fit. A job that
-does not fit waits and blocks only its own queue; once it has waited
-STARVE_LIMIT cycles no other job is admitted until it fits. A job with
-WAIT_PREV is admitted only after every earlier job of its queue retired; if
-QUEUE_FAILED of its queue is set at that point it retires with status
+16 KiB pages (REGION_SLOTS*N/4096 pages), allocated first fit. A job with
+WAIT_PREV is admitted only after every earlier job of its queue retired. If
+QUEUE_FAILED of its queue is set at that point, it retires with status
 DEPENDENCY without running. QUEUE_FAILED[q] is set by every retirement of
 queue q with a status other than OK and is cleared only by software. A
 WAIT_PREV job samples it in the first cycle in which it is validated and has
 no unretired predecessor.
+
+Each queue admits its jobs in ring order, so a job that waits for a region or
+for its predecessors holds back every later job of its queue, while the other
+queues go on. Between queues the order of admission is not fixed. Once a job
+that does not fit has waited STARVE_LIMIT cycles, no other job is admitted
+until it fits.
 
 Steps and progress
 ------------------
@@ -1625,14 +1629,16 @@ When every unit has dropped the job and every AXI transaction of the attempt
 has completed, the job is restarted from step 0 in the same region if its
 retries so far are below RETRY_LIMIT, and RETRIES counts it. The new
 attempt's first write waits until every write of the aborted attempt has been
-acknowledged. Otherwise the job retires with status FAULT and a fault record
-is pushed. If transactions of an aborted attempt are still outstanding
-DRAIN_TIMEOUT cycles after the abort, the job retires FAULT (cause
-DRAIN_TIMEOUT) without retry, and its job-table entry stays out of use until
-they complete or the block is reset. Until then old writes of that job may
-still land in its window, so software must not give the window to another
-job before STATUS.QUARANTINED reads zero. Other jobs and queues are not stalled by
-any of this.
+acknowledged. Otherwise the job retires with status FAULT. If transactions of
+an aborted attempt are still outstanding DRAIN_TIMEOUT cycles after the
+abort, the job retires FAULT (cause DRAIN_TIMEOUT) without retry, and its
+job-table entry stays out of use until they complete or the block is reset.
+Until then old writes of that job may still land in its window, so software
+must not give the window to another job before STATUS.QUARANTINED reads
+zero. A job that retires FAULT frees its region and pushes its fault record
+when the fault is decided, before its completion record is written, and its
+window holds whichever writes of its attempts have landed. Other jobs and
+queues are not stalled by any of this.
 
 The watchdog counts the cycles in which a step of the job is running without
 the job finishing a limb, restarting at every limb finished. A step is running
@@ -1754,11 +1760,25 @@ resource.
    * - a job's own LOAD extent, key material or constant block and its write
        window
      - not allowed; the descriptor fails validation (rules 14 and 17)
+   * - a job's LOAD extent, key material, constant block or write window
+       and a descriptor or completion ring
+     - not checked by validation, and keeping them apart is left to
+       software. Descriptor fetches and completion records are not checked
+       against any job's extent or window, and they go on while a job reads
+       or writes the same ring. A job's write to a descriptor between
+       DR_HEAD and DR_TAIL is taken as software writing it. A write of a job
+       to a completion entry of its own queue, for its own record or that of
+       a later job, is replaced by the record, which follows the job's writes
+       as stated below. Any other meeting of a job's data with a ring
+       entry in use has no fixed order
    * - steps of one job with no declared dependency on one slot
      - order free, within the job's region only
    * - jobs on one scratchpad page
-     - a page is given to no other job before its job has completed or
-       retired; a step that reads words that no earlier step of its attempt
+     - a page is given to no other job before its job has completed or its
+       fault has been decided. No unit writes the page for the earlier job
+       after that, and its late read data is discarded (row on reads of an
+       aborted attempt), so a later owner reads back what its own steps
+       wrote. A step that reads words that no earlier step of its attempt
        wrote gets unspecified data, also after a retry
    * - two STORE steps of one job with no declared dependency on one address
      - order free; a STORE chained on another writes each limb after the
@@ -1773,7 +1793,9 @@ resource.
        started or the region belongs to another job
    * - a job's writes and its completion record
      - the record is presented only after every write of the job has been
-       acknowledged, so software that reads it finds the job's data in memory
+       acknowledged, so software that reads it finds the job's data in memory.
+       A job that retires with cause DRAIN_TIMEOUT is the exception, and its
+       old writes may land after the record
    * - an uncorrected error and the completion of its job
      - an error taken in or before the cycle in which the job would complete
        aborts it; every check of a limb passes before the limb finishes and
@@ -2044,10 +2066,11 @@ Job state
 Each unit drives ``busy[j]`` while it holds any work of entry j: queued or
 running steps and, for the load and store engines, AXI transactions of any
 attempt. The integrity unit drives ``abort_mask[j]`` from the first
-uncorrected error of the entry's attempt until the entry restarts or
-retires. Units stop starting work of a masked entry within the abort bound,
-drop its queued commands and release ``busy[j]`` when it has left their
-pipelines.
+uncorrected error of the entry's attempt until the entry restarts, or, when
+it retires FAULT, until no unit is busy with it. A quarantined entry
+therefore keeps its mask until its last transaction has completed. Units stop
+starting work of a masked entry within the abort bound, drop its queued
+commands and release ``busy[j]`` when it has left their pipelines.
 
 The load and store engines each drive ``xfer_refused[j]``, set while a
 transfer beat of entry j waits for the scratchpad, as listed below. The

@@ -756,6 +756,88 @@ def test_constant_block_in_another_window_is_unordered():
 
 
 # -----------------------------------------------------------------------------
+# Job ranges on descriptor and completion rings
+# -----------------------------------------------------------------------------
+
+def _ring_case(seed, cr_size_log=6):
+    case = Case("t", seed)
+    case.modulus(0, _prime(12))
+    queue = case.queue(0, dr_size_log=5, cr_size_log=cr_size_log)
+    return case, queue
+
+
+def _copy_job(case, queue, src=None, dst=None):
+    src = src or case.limbs(12, [0])
+    dst = dst or case.out_limbs(12, [0])
+    job = queue.job(log_n=12, region_slots=1, window=Case.window_of(dst))
+    job.store(dst, slot=0, producer=job.load(src, slot=0))
+    return src
+
+
+def _rejection(case):
+    try:
+        engine.Model(case).run()
+    except ModelError as error:
+        return str(error)
+    return ""
+
+
+def test_ring_write_over_later_records_is_predicted():
+    # data bursts over the completion ring, trailer past it: both records replace them
+    case, queue = _ring_case(20, cr_size_log=8)
+    src = _copy_job(case, queue, dst=case.out_limbs(12, [0], addr=queue.cr_base))
+    _copy_job(case, queue)
+    out = engine.Model(case).run()
+    for index in range(2):
+        record = out.final.read(queue.cr_base + 64 * index, 16)
+        assert record[0] == 0xA000_0000 | index and record[1] & 0xFFFF == index
+    assert (out.final.read(queue.cr_base + 128, 16) == src.data[0][32:48]).all()
+
+
+def test_ring_write_over_earlier_record_is_rejected():
+    case, queue = _ring_case(21, cr_size_log=8)
+    _copy_job(case, queue)
+    _copy_job(case, queue, dst=case.out_limbs(12, [0], addr=queue.cr_base))
+    assert "completion entry of q0/0" in _rejection(case)
+
+
+def test_ring_write_over_other_queue_record_is_rejected():
+    case, queue = _ring_case(22)
+    other = case.queue(1, dr_size_log=2, cr_size_log=8)
+    _copy_job(case, queue, dst=case.out_limbs(12, [0], addr=other.cr_base))
+    _copy_job(case, other)
+    assert "completion entry of q1/0" in _rejection(case)
+
+
+def test_ring_write_over_descriptor_is_rejected():
+    case, queue = _ring_case(23)
+    _copy_job(case, queue, dst=case.out_limbs(12, [0], addr=queue.dr_base))
+    assert "descriptor entry" in _rejection(case)
+
+
+def test_ring_read_of_unused_descriptor_entries_is_predicted():
+    case, queue = _ring_case(24)
+    src = case.limbs(12, [0], addr=queue.dr_base + 4096)
+    dst = case.out_limbs(12, [0])
+    _copy_job(case, queue, src=src, dst=dst)
+    out = engine.Model(case).run()
+    assert (out.final.read(dst.addr, 1 << 12) == src.data[0]).all()
+
+
+def test_ring_read_of_completion_entry_is_rejected():
+    case, queue = _ring_case(25, cr_size_log=8)
+    _copy_job(case, queue, src=case.limbs(12, [0], addr=queue.cr_base))
+    assert "reads the completion entry" in _rejection(case)
+
+
+def test_ring_trailer_in_completion_ring_is_rejected():
+    # the testbench cannot tell such a trailer from a record
+    case, queue = _ring_case(26, cr_size_log=9)
+    _copy_job(case, queue, dst=case.out_limbs(12, [0], addr=queue.cr_base + 1024))
+    assert "trailer" in _rejection(case)
+
+
+# -----------------------------------------------------------------------------
 # Plain runner
 # -----------------------------------------------------------------------------
 

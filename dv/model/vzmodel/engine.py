@@ -485,6 +485,11 @@ class Attempt:
             taddr = entry["trailer"]
             if not _inside(taddr, taddr + spec.BEAT_BYTES, window):
                 raise Abort(spec.CAUSE_WINDOW, step.index, limb, detail=taddr)
+            # The testbench takes every single-beat write into a completion
+            # ring for a record, so a trailer there cannot be checked.
+            if self.model.in_completion_ring(taddr):
+                raise ModelError("job %#x stores a trailer into a completion ring"
+                                 % self.hdr.job_tag)
             self.model.mem.write(taddr, arith.trailer_words(values, q, mod_index, self.hdr.log_n))
             self.model.wrote_beats(taddr, spec.BEAT_BYTES)
             resp = self.model.injector.write_burst(taddr)
@@ -696,6 +701,11 @@ class Model:
                 status = spec.ST_FAULT
                 break
         if status == spec.ST_FAULT:
+            # writes of a drained attempt may land after the record
+            _, records = self._ring_entries()
+            if any(_overlap(header.window, (low, high)) for _, _, low, high in records):
+                raise ModelError("job q%d/%d retires FAULT with completion entries in its window"
+                                 % (qid, index))
             self.unknown_range(*header.window)
         cause = unit = step = limb = detail = 0
         detail_known = job.check_detail and last is not None and last.detail is not None
@@ -732,25 +742,29 @@ class Model:
 
     # hazards -----------------------------------------------------------------
 
+    def _reads(self, header):
+        """LOAD extents, key material and constant blocks of one job. Streams are
+        read only by a job that passes validation."""
+        streams = validate(header, self.moduli, self.spad_words) == 0
+        reads = []
+        for s in range(min(header.step_count, 15)):
+            step = desc.Step(s, header.record(s))
+            if step.opcode == spec.OP_LOAD:
+                reads.append(step.extent)
+            elif streams:
+                stream = units.memory_reads(step, header.log_n)
+                if stream is not None:
+                    reads.append(stream)
+        return reads
+
     def check_hazards(self):
         """Reject cases whose memory outcome depends on the order of unordered jobs."""
         entries = []
         for queue in self.case.queues.values():
             for index, job in enumerate(queue.jobs):
                 header = desc.Header(job.words())
-                # key material and constant blocks are read like a LOAD, and
-                # only by a job that passes validation
-                streams = validate(header, self.moduli, self.spad_words) == 0
-                reads = []
-                for s in range(min(header.step_count, 15)):
-                    step = desc.Step(s, header.record(s))
-                    if step.opcode == spec.OP_LOAD:
-                        reads.append(step.extent)
-                    elif streams:
-                        stream = units.memory_reads(step, header.log_n)
-                        if stream is not None:
-                            reads.append(stream)
-                entries.append((queue.qid, index, job.wait_prev, header.window, reads))
+                entries.append((queue.qid, index, job.wait_prev, header.window,
+                                self._reads(header)))
         for a in range(len(entries)):
             for b in range(a + 1, len(entries)):
                 qa, ia, _, wa, ra = entries[a]
@@ -761,12 +775,63 @@ class Model:
                     raise ModelError("jobs q%d/%d and q%d/%d touch one address in no fixed order"
                                      % (qa, ia, qb, ib))
 
+    # rings -------------------------------------------------------------------
+
+    def _ring_entries(self):
+        """Descriptor entries that the engine fetches, as (queue, low, high), and
+        completion entries that take records, as (queue, ring index, low, high)."""
+        descriptors = []
+        records = []
+        for queue in self.case.queues.values():
+            size = 1 << queue.dr_size_log
+            for entry in range(size if queue.wrap else min(queue.tail, size)):
+                low = queue.dr_base + entry * spec.BURST_BYTES
+                descriptors.append((queue, low, low + spec.BURST_BYTES))
+            size = 1 << queue.cr_size_log
+            for index in range(queue.tail):
+                low = queue.cr_base + (index % size) * spec.BEAT_BYTES
+                records.append((queue.qid, index, low, low + spec.BEAT_BYTES))
+        return descriptors, records
+
+    def check_rings(self):
+        """Reject jobs whose ranges meet ring entries in use in no fixed order.
+
+        Validation does not look at the rings. A job may still write completion
+        entries of its own queue whose records all belong to it or to later
+        jobs, because each record is written after the writes of its job and
+        after the records before it."""
+        descriptors, records = self._ring_entries()
+        for queue in self.case.queues.values():
+            for index, job in enumerate(queue.jobs):
+                header = desc.Header(job.words())
+                name = "job q%d/%d" % (queue.qid, index)
+                reads = self._reads(header)
+                for owner, low, high in descriptors:
+                    if _overlap(header.window, (low, high)):
+                        raise ModelError("%s may write descriptor entry %#x of queue %d, which "
+                                         "the engine fetches" % (name, low, owner.qid))
+                    if owner.wrap and any(_overlap(r, (low, high)) for r in reads):
+                        raise ModelError("%s reads descriptor entry %#x that software rewrites"
+                                         % (name, low))
+                for qid, ring, low, high in records:
+                    if any(_overlap(r, (low, high)) for r in reads):
+                        raise ModelError("%s reads the completion entry of q%d/%d"
+                                         % (name, qid, ring))
+                    if _overlap(header.window, (low, high)) and (qid != queue.qid or ring < index):
+                        raise ModelError("%s may write the completion entry of q%d/%d in no "
+                                         "fixed order with its record" % (name, qid, ring))
+
+    def in_completion_ring(self, addr):
+        return any(queue.cr_base <= addr < queue.cr_base + (spec.BEAT_BYTES << queue.cr_size_log)
+                   for queue in self.case.queues.values())
+
     # top -----------------------------------------------------------------------
 
     def run(self):
         self.case.place_descriptors()
         self.mem = self.case.mem.copy()
         self.check_hazards()
+        self.check_rings()
         for qid in sorted(self.case.queues):
             self.run_queue(self.case.queues[qid])
         for page, word in self.case.scrub_faults:

@@ -348,6 +348,11 @@ with its reason.
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule. The Murphi model of
   the store pipeline still describes one STORE step at a time.
+* The testbench takes every single-beat write into a completion ring for a
+  completion record, so a STORE whose trailer lands in a completion ring
+  cannot be checked, and the model rejects such a case. The case
+  sharing:ring_overlap therefore stores over a completion ring with its
+  trailer just past the ring.
 * The top-level cases do not check the DETAIL fields of completion and
   fault records, SEED_ADDR wrap-around, a WDOG_DEFAULT that expires, the
   fault-record overflow count, or the same-cycle rules of the register
