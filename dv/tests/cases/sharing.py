@@ -219,8 +219,8 @@ def build(variant, seed):
         case.timeout = 300_000
 
     elif variant == "wait_prev_holds":
-        # queue 3: a long job, a WAIT_PREV job and a short job; queue 9: a
-        # short job. The long job's LOAD burst is withheld.
+        # Queue 3 holds a long job whose LOAD burst is withheld, a WAIT_PREV
+        # job and a short job, and queue 9 holds another short job.
         mods = moduli(case, 4)
         queue = case.queue(3, dr_size_log=2, cr_size_log=2)
         long_src = case.limbs(LOG_N, mods[:1])
