@@ -451,6 +451,7 @@ module tb_vz_top;
     if (probes_armed && !abort_seen && probe_err != '0) begin
       abort_seen  = 1'b1;
       abort_cycle = cycle;
+      abort_units = probe_err;
       for (int u = 0; u < NumProbes; u++) probes[u].busy_at_err = probe_busy[u];
       $display("[%0d] compute-unit error event, probes busy %b", cycle, probe_busy);
     end
@@ -540,6 +541,11 @@ module tb_vz_top;
   // constant blocks landed, and constant words poked by the bank that owns them
   always @(posedge clk) begin
     if (dut.u_bcu.const_beat_i.done) const_done_count++;
+  end
+
+  // cycles in which the vector and conversion units both present a constant request
+  always @(posedge clk) begin
+    if (!in_reset && dut.const_req[ConstVmu].valid && dut.const_req[ConstBcu].valid) const_both_cycles++;
   end
 
   for (genvar b = 0; b < ConstBanks; b++) begin : g_const_poke

@@ -519,16 +519,27 @@ module vz_tb_host
              page, bank, row, mask);
   endtask
 
-  // first error of either probed unit once armed: both units busy then, and
-  // neither unit reading the scratchpad past the abort bound
-  function automatic void check_unit_abort(int unsigned bound);
+  // First error of either probed unit once armed: it came from the forced
+  // unit alone, both units were busy then, and neither unit reads the
+  // scratchpad past the abort bound.
+  function automatic void check_unit_abort(int unsigned bound, int unsigned forced);
     if (ProbesPresent != '1) begin
       fail("a compute-unit probe is not in this testbench build");
+      return;
+    end
+    if (forced >= NumProbes) begin
+      fail($sformatf("probe %0d is not in this testbench build", forced));
       return;
     end
     if (!abort_seen) begin
       fail("no compute-unit error seen, so the abort bound was not measured");
       return;
+    end
+    $display("[%0d] UNIT ABORT first error event in cycle %0d from probes %b, forced probe %0d",
+             cycle, abort_cycle, abort_units, forced);
+    if (abort_units != (NumProbes'(1) << forced)) begin
+      fail($sformatf("first error event from probes %b, expected probe %0d alone", abort_units,
+                     forced));
     end
     for (int u = 0; u < NumProbes; u++) begin
       probe_t p = probes[u];
@@ -1039,8 +1050,17 @@ module vz_tb_host
         end
       end
       "unit_abort_check": begin
-        void'($sscanf(line, "%s %h", cmd, a));
-        check_unit_abort(int'(a));
+        b = 64'(NumProbes);
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        check_unit_abort(int'(a), int'(b));
+      end
+      "const_both": begin
+        if (const_both_cycles == 0) begin
+          fail("the vector and conversion units never presented a constant request in one cycle");
+        end else begin
+          $display("[%0d] both constant consumers presented a request in %0d cycles", cycle,
+                   const_both_cycles);
+        end
       end
       "const_done_wait": begin
         longint unsigned start = const_done_count;

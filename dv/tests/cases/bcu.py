@@ -9,6 +9,7 @@ from vzmodel import aut
 from vzmodel import bcu
 from vzmodel import emit
 from vzmodel import spec
+from vzmodel import vmu
 from vzmodel.arith import ntt_primes
 from vzmodel.engine import Abort
 
@@ -36,6 +37,11 @@ ACTIVE_WITHIN = 64
 # the transfer job about twice over, in 60 of the 64 slots
 EXT_SOURCES = 16
 EXT_TARGETS = 24
+
+# The first job's constant burst is held long past the read error that aborts
+# the job, so the constant context drains while both consumers ask for blocks.
+CONST_HOLD = 8000
+ERROR_HOLD = 600
 
 # constant RAM bits flipped by the testbench, data bits only
 ONE_BIT = 1 << 11
@@ -107,6 +113,51 @@ def lincomb_job(case, queue, sources, targets):
                    src_count=sources, producer=load, sync_whole=True)
     job.store(dst, slot=sources, producer=step)
     return job, src, dst
+
+
+def mulc_job(case, queue, mods):
+    """LOAD, VMU_MULC chained limb by limb, STORE; returns the job, its source
+    and its constant block."""
+    count = len(mods)
+    src = case.limbs(12, mods)
+    block = vmu.const_block(case, mods, 12)
+    dst = case.out_limbs(12, mods)
+    job = queue.job(log_n=12, region_slots=2 * count, window=Case.window_of(dst))
+    load = job.load(src, slot=0)
+    step = vmu.mulc(job, block, 0, count, producer=load)
+    job.store(dst, slot=count, producer=step)
+    return job, src, block
+
+
+def const_both(case, queue):
+    """Queue 0's VMU_MULC job takes the constant context, whose data burst is
+    held, and is aborted by a read error on its LOAD. The BCU_RESCALE job of
+    queue 1 and the VMU_MULC job of queue 2 are rung once the error is in,
+    so both units present a constant request while the context drains."""
+    moduli(case, 12, 8)
+    _, src, block = mulc_job(case, queue, [0, 1, 2, 3])
+    error_addr = src.limb_addr(3)
+    case.hold_r(block.addr, CONST_HOLD)
+    case.hold_r(error_addr, ERROR_HOLD)
+    case.read_error(error_addr, spec.RESP_SLVERR, 1)
+
+    conversion = case.queue(1, dr_size_log=2, cr_size_log=2)
+    pair = [4, 5]
+    qs = [case.moduli[index].q for index in pair]
+    rescale_src = case.limbs(12, pair)
+    rescale_dst = case.out_limbs(12, pair[:1])
+    addr = bcu.place_block(case, bcu.rescale_constants(qs), pair[0], 12)
+    job = conversion.job(log_n=12, region_slots=3, window=Case.window_of(rescale_dst))
+    load = job.load(rescale_src, slot=0)
+    step = bcu.add(job, spec.OP_BCU_RESCALE, 2, pair[0], 0, 2, addr, producer=load,
+                   sync_whole=True)
+    job.store(rescale_dst, slot=2, producer=step)
+
+    mulc_job(case, case.queue(2, dr_size_log=2, cr_size_log=2), [6, 7])
+    case.program = const_both_program(error_addr, block.addr)
+    case.timeout = 200_000
+    case.notes.append("constant data burst held %d cycles, LOAD error burst held %d cycles"
+                      % (CONST_HOLD, ERROR_HOLD))
 
 
 def ntt_job(queue, src, dst):
@@ -195,7 +246,25 @@ def both_busy_program(src, dst_ranges, forced):
             script.add("unit_force", forced, 40, 0)
         script.add("cpl")
         script.add("abort_check", 0)
-        script.add("unit_abort_check", ABORT_BOUND)
+        script.add("unit_abort_check", ABORT_BOUND, forced)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def const_both_program(error_addr, held_addr):
+    """Queues 1 and 2 are rung after queue 0's read error, with the constant
+    burst still held."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("doorbell", 0, 1, 0)
+        script.add("wait_r", error_addr)
+        script.add("r_held", held_addr)
+        script.add("doorbell", 1, 1, 1)
+        script.add("doorbell", 2, 1, 2)
+        script.add("cpl")
+        script.add("const_both")
         emit.finish(script, case, out)
 
     return program
@@ -389,6 +458,9 @@ def build(variant, seed):
         case.program = both_busy_program(src, [(dst.addr, dst.end), (permuted.addr, permuted.end)],
                                          forced)
         case.timeout = 400_000
+
+    elif variant == "const_both":
+        const_both(case, queue)
 
     elif variant.startswith("rule"):
         validation(case, variant)
