@@ -9,39 +9,33 @@ Vierzon-FHE Coverage Report
 
 .. sectnum::
 
+Measurement
+===========
+
 Coverage is measured by ``make coverage`` with Verilator 5.052. The target
-rebuilds every unit testbench and the top-level testbench with line and user
-coverage on, runs them, merges the data of the passing runs with
-``verilator_coverage`` and checks that every run passed (known failures of
-``test-top`` set apart), that at least 90% of the lines and 90% of the
-branches of ``rtl/`` were hit, that every exclusion has a reason, and that
-every cover point of the test plan was hit. It ends with one line
-``coverage: N passed, N failed``. Two runs are reported below: the last
-complete run, and a run on the present tree whose unit testbenches had all
-finished, and whose top-level cases had not, when this report was written.
+builds every unit testbench and the top-level testbench with line and user
+coverage on, runs the unit suites and the top-level cases of
+``dv/tests/cases/top.list`` and ``top_long.list``, merges the data of the
+passing runs with ``verilator_coverage`` and reports the result with
+``dv/cov/cov_report.py``. The coverage builds run the same stimulus with the
+same assertions as ``make test-top`` and the unit targets.
 
-Method
-======
-
-The existing targets (``test-common``, ``test-modmul``, ``test-spad``,
+The unit targets (``test-common``, ``test-modmul``, ``test-spad``,
 ``test-ntt``, ``test-cmd``, ``test-load``, ``test-store``,
-``test-integrity``, ``test-vmu``, ``test-aut``, ``test-bcu`` and the
-top-level build ``tb-build``) are called with ``VL_SIM`` extended by
-``VL_COV``, which adds ``--coverage-line``, ``--coverage-user`` and the
-cover-point file ``dv/cov/cov_points.sv``. The top-level cases of
-``dv/tests/cases/top.list`` run through the same case runner as
+``test-integrity``, ``test-vmu``, ``test-aut`` and ``test-bcu``) and the
+top-level build ``tb-build`` are called with ``VL_SIM`` extended by
+``--coverage-line``, ``--coverage-user`` and the cover-point file
+``dv/cov/cov_points.sv``. The top-level cases run through the case runner of
 ``test-top``, ``TB_PAR`` at a time, each with its fixed seed and its own
-data file, and their results go through the same report as in ``test-top``
-with ``dv/tests/cases/known_failures.txt``. Everything is written below
-``build/cov/``.
+data file. Everything is written below ``build/cov/``.
 
-Only runs that pass are merged. The data of a failing run is kept in
-``build/cov/data/failed/`` and used only to say where a missed cover point
-was reached. A top-level case listed as a known failure may fail without
-failing the run check, exactly as in ``test-top``, and any other failing
-run fails it. Points are counted over ``rtl/`` by source position, so a
-point is hit when any instance of its module hit it in any passing run. The
-two figures are defined as follows:
+Only runs that pass are merged. The data of a failing run is moved to
+``build/cov/data/failed/`` and is used only to show where a missed cover
+point was reached. A top-level case listed in
+``dv/tests/cases/known_failures.txt`` may fail without failing the run
+check, as in ``make test-top``. Points are counted over ``rtl/`` by source
+position, so a point is hit when any instance of its module hit it in any
+passing run. The two figures are defined as follows:
 
 * a line is a source line spanned by a Verilator line or branch point, and it
   is hit when any point spanning it ran (the DA records of
@@ -49,168 +43,181 @@ two figures are defined as follows:
 * a branch is one arm of an ``if``, ``else if`` or ``else``, one case item,
   or one arm of a conditional operator.
 
-The merged data, an lcov file and annotated sources are left in
-``build/cov/`` (``merged.dat``, ``coverage.info``, ``annotate/``), and every
-missed line and branch is listed in ``build/cov/uncovered.txt``.
+``make cov-report`` merges and reports the data files that are in
+``build/cov/data/`` as they are, so a unit or a case run again with coverage
+replaces its own data file and is reported with the rest. The merged data,
+an lcov file and annotated sources are left in ``build/cov/``
+(``merged.dat``, ``coverage.info``, ``annotate/``), and every missed line
+and branch is listed in ``build/cov/uncovered.txt``.
 
-Running
-=======
+Pass criteria
+=============
 
-``make coverage`` runs outside CI, because its builds with coverage take
-longer than CI allows on a two-core machine. The coverage build of every
-testbench runs the same stimulus with the same assertions as ``make
-test-top`` and the unit targets, and the target fails on any of the
-following:
+``make coverage`` runs outside CI, because its two coverage builds of the
+top-level testbench take longer than CI allows on two cores. The report
+makes one check of each item below and closes with the line
+``coverage: N passed, N failed``.
 
-* a unit run that fails, as its ``test-<unit>`` target would;
-* a failed case in the case report of ``test-top`` on the coverage runs,
-  known failures set apart as in ``make test-top``;
-* lines or branches below 90%, or a figure that cannot be computed (no data,
-  a data file that does not parse, a crash of the report);
-* an exclusion without a reason or one that no longer matches code;
-* a cover point of the test plan that the test named for it does not hit,
-  except the points listed with a reason in ``dv/cov/known_misses.txt``,
-  which are reported as known misses.
+.. list-table:: Checks of make coverage
+   :header-rows: 1
+   :widths: 24 76
 
-The closing line is ``coverage: N passed, N failed``.
+   * - Check
+     - Passes when
+   * - runs
+     - every unit run and every top-level case passed and left its data,
+       known failures of ``test-top`` set apart
+   * - test-top cases
+     - the case report on the coverage runs reads ``0 failed``
+   * - lines
+     - at least 90% of the lines of ``rtl/`` were hit
+   * - branches
+     - at least 90% of the branches of ``rtl/`` were hit
+   * - exclusions
+     - every exclusion has a reason and still matches a point
+   * - known miss list
+     - every entry of ``dv/cov/known_misses.txt`` is a listed cover point
+   * - one check per cover point
+     - the test named for the point in ``dv/cov/coverpoints.txt`` hit it,
+       or the point is listed as a known miss
+   * - cover point list
+     - every cover property of ``cov_points.sv`` is listed in
+       ``coverpoints.txt``
+
+A figure that cannot be computed (no data, a data file that does not parse,
+a crash of the report) fails its check.
+
+Complete run
+============
+
+The complete run was made on the tree at commit 2521371 with
+``make coverage JOBS=2 COV_PAR=2 TB_PAR=2``. It took 5,465 s of wall time.
+All 270 runs passed: the 11 unit suites and the 259 top-level cases of the
+two lists at that commit (164 in ``top.list``, 95 in ``top_long.list``),
+with no known failure among them. Its results are summarized below.
+
+.. list-table:: Results of the complete make coverage at 2521371
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Result
+   * - Runs
+     - 270 of 270 passed
+   * - Lines of ``rtl/``
+     - 6,665 of 6,667 (100.0%)
+   * - Branches of ``rtl/``
+     - 2,026 of 2,030 (99.8%)
+   * - Cover points
+     - 113 of 115 hit, 1 known miss, 1 missed
+   * - Closing line
+     - ``coverage: 121 passed, 1 failed``
+
+The failed check is the cover point c_load_const_both (section
+`Cover points`_). The other 121 checks passed: the seven run, figure and
+list checks, the 113 points that were hit and the known miss
+c_store_fence_held.
 
 Line and branch coverage
 ========================
 
-The run on the present tree was started on commit 4380aeb with ``JOBS=2``,
-``COV_PAR=2`` and ``TB_PAR=2``. Its eleven unit testbenches all passed, and
-their data alone gives the figures below, computed by
-``dv/cov/cov_report.py`` over the unit data files of that run. Every unit
-passes 90% of lines and of branches on its unit testbench alone. The
-``top`` row is missing because only the top-level testbench contains
-``vz_top``.
+The figures of each unit in the complete run, unit and top-level data
+merged, are listed below.
 
-.. list-table:: Line and branch coverage of rtl/ from the unit testbenches of the present run
+.. list-table:: Line and branch coverage of rtl/ in the complete run at 2521371
    :header-rows: 1
+   :widths: 20 40 40
 
    * - Unit
      - Lines
      - Branches
    * - aut
-     - 394 / 399, 98.7%
-     - 162 / 164, 98.8%
+     - 399 / 399, 100.0%
+     - 164 / 164, 100.0%
    * - bcu
-     - 599 / 600, 99.8%
-     - 207 / 212, 97.6%
-   * - cmd
-     - 1051 / 1058, 99.3%
-     - 313 / 322, 97.2%
-   * - common
-     - 266 / 267, 99.6%
-     - 100 / 100, 100.0%
-   * - integrity
-     - 271 / 271, 100.0%
-     - 71 / 74, 95.9%
-   * - load
-     - 1282 / 1285, 99.8%
-     - 342 / 344, 99.4%
-   * - ntt
-     - 669 / 672, 99.6%
-     - 226 / 230, 98.3%
-   * - spad
-     - 261 / 263, 99.2%
-     - 53 / 54, 98.1%
-   * - store
-     - 965 / 967, 99.8%
-     - 288 / 290, 99.3%
-   * - vmu
-     - 593 / 602, 98.5%
-     - 170 / 174, 97.7%
-   * - Total
-     - 6351 / 6384, 99.5%
-     - 1932 / 1964, 98.4%
-
-The store engine has grown from 866 to 967 lines with its step records.
-The figures of the last complete run, unit and top-level data merged, are
-listed below. The last two columns give the lines and branches that the
-unit testbenches alone and the top-level cases alone would reach, against
-the same totals.
-
-.. list-table:: Line and branch coverage of rtl/ in the last complete make coverage
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-     - Unit tests alone, lines / branches
-     - Top level alone, lines / branches
-   * - aut
-     - 397 / 397, 100.0%
-     - 166 / 166, 100.0%
-     - 98.7% / 98.8%
-     - 100.0% / 100.0%
-   * - bcu
-     - 600 / 600, 100.0%
+     - 602 / 602, 100.0%
      - 212 / 212, 100.0%
-     - 99.8% / 97.6%
-     - 100.0% / 99.5%
    * - cmd
-     - 1058 / 1058, 100.0%
+     - 1,058 / 1,058, 100.0%
      - 322 / 322, 100.0%
-     - 99.3% / 97.2%
-     - 99.9% / 100.0%
    * - common
      - 272 / 272, 100.0%
      - 102 / 102, 100.0%
-     - 98.2% / 98.0%
-     - 96.0% / 92.2%
    * - integrity
-     - 271 / 271, 100.0%
+     - 277 / 278, 99.6%
      - 72 / 74, 97.3%
-     - 100.0% / 95.9%
-     - 98.2% / 94.6%
    * - load
-     - 1282 / 1282, 100.0%
-     - 344 / 344, 100.0%
-     - 99.8% / 99.4%
-     - 100.0% / 100.0%
+     - 1,441 / 1,441, 100.0%
+     - 376 / 376, 100.0%
    * - ntt
      - 672 / 672, 100.0%
-     - 230 / 230, 100.0%
-     - 99.6% / 98.3%
-     - 99.7% / 99.6%
+     - 232 / 232, 100.0%
    * - spad
-     - 266 / 266, 100.0%
-     - 53 / 54, 98.1%
-     - 100.0% / 98.1%
-     - 100.0% / 98.1%
+     - 285 / 285, 100.0%
+     - 59 / 60, 98.3%
    * - store
-     - 866 / 866, 100.0%
-     - 258 / 258, 100.0%
-     - 100.0% / 100.0%
-     - 100.0% / 100.0%
+     - 1,046 / 1,047, 99.9%
+     - 313 / 314, 99.7%
    * - top
      - 11 / 11, 100.0%
      - none
-     - 0.0% / none
-     - 100.0% / none
    * - vmu
-     - 664 / 664, 100.0%
-     - 196 / 196, 100.0%
-     - 98.6% / 98.0%
-     - 100.0% / 100.0%
+     - 602 / 602, 100.0%
+     - 174 / 174, 100.0%
    * - Total
-     - 6359 / 6359, 100.0%
-     - 1955 / 1958, 99.8%
-     -
-     -
-Both figures pass the 90% target. The three branches never taken are the
-saturating holds of long counters, which need 2^24 or more cycles without a
-reset or clear:
+     - 6,665 / 6,667, 100.0%
+     - 2,026 / 2,030, 99.8%
 
-* ``rtl/integrity/vz_integrity.sv``, the watchdog and drain timer held at its
-  32-bit maximum;
-* ``rtl/integrity/vz_integrity_ctr.sv``, a status counter held at 2^32-1;
-* ``rtl/spad/vz_spad_scrub.sv``, the 24-bit count of cycles since the last
-  scrub read held at its maximum.
+Both totals pass the 90% target, and every unit reaches 97.3% of its
+branches or more. The six points that were missed are listed below with the
+source they stand for.
 
-They are left in the figures rather than excluded, because they can be
-reached.
+.. list-table:: Lines and branches missed in the complete run
+   :header-rows: 1
+   :widths: 26 8 8 22 36
+
+   * - File
+     - Line
+     - Missed
+     - Code
+     - Reason
+   * - ``rtl/integrity/vz_integrity.sv``
+     - 83
+     - line
+     - default item of ``src_unit``
+     - Unreachable, because ``src_unit`` is called only with source
+       indices 0 to NumErrSrc-1, each of which has its own item. The
+       exclusion written for it named line 78, where the function stood
+       before five lines were added above it, so the run excluded the
+       ErrLoad item instead. The entry now names line 83.
+   * - ``rtl/integrity/vz_integrity.sv``
+     - 407
+     - branch
+     - watchdog and drain timer held at its 32-bit maximum
+     - Needs 2^32 counted cycles of one job without progress or a restart.
+   * - ``rtl/integrity/vz_integrity_ctr.sv``
+     - 33
+     - branch
+     - status counter held at 2^32-1
+     - Needs 2^32 counted events without a clear.
+   * - ``rtl/spad/vz_spad_scrub.sv``
+     - 69
+     - branch
+     - cycles since the last scrub read held at 2^24-1
+     - Needs 2^24 cycles without a scrub read, which only a scrubber
+       disabled for that long gives.
+   * - ``rtl/store/vz_store_agen.sv``
+     - 376, 377
+     - line, branch
+     - candidate taken with stage 2 empty and no limb end
+     - Address generation fires every cycle once a limb has settled, so a
+       data burst is taken only with the next burst of its limb (at least
+       the trailer) already in stage 2, and the take of the trailer ends
+       the limb, which has priority. The arm is a guard that the present
+       pipeline does not use. This is read from the design, not proved.
+
+The three saturating holds are left in the figures instead of being
+excluded, because they can be reached.
 
 Cover points
 ============
@@ -218,18 +225,17 @@ Cover points
 The cover points of the test plan are the cover properties of
 ``dv/cov/cov_points.sv``, bound into the design and the top-level testbench
 and listed with their conditions and tests in ``dv/cov/coverpoints.txt``. A
-point passes only when the test named for it hits it. The plan holds 111
-points in the groups below. The hit counts are those of the last complete
-run of ``make coverage``, which had 99 points. The twelve points added since
-then have not yet been measured by a complete run.
+point passes only when the test named for it hits it. The plan holds 115
+points, and their hits in the complete run are listed below by group.
 
-.. list-table:: Cover points of the test plan and the last complete make coverage
+.. list-table:: Cover points in the complete run at 2521371
    :header-rows: 1
+   :widths: 52 10 10 28
 
    * - Group
      - Points
      - Hit
-     - Missed or not measured
+     - Missed
    * - Error causes in a completion or fault record
      - 23
      - 23
@@ -246,49 +252,43 @@ then have not yet been measured by a complete run.
      - 16
      - 16
      -
-   * - NTT unit test at log N 12 to 16
+   * - NTT steps at log N 12 to 16
      - 5
      - 5
      -
    * - Vector, automorphism and conversion steps in their unit tests
      - 10
-     - 9
-     - c_aut_step_taken (not measured)
-   * - Key-ring reads held for an unlanded burst, key-ring slots refilled,
-       key stream held at its window, conversion constant block landed
+     - 10
+     -
+   * - Key ring and constant blocks
+     - 4
+     - 4
+     -
+   * - LOAD contexts and the constant context's two consumers
      - 4
      - 3
-     - c_load_key_window_held (not measured)
-   * - All four LOAD contexts running, constant blocks taken for the vector
-       and for the conversion unit, both units requesting at once
-     - 4
-     - 0
-     - c_load_ctx_all_busy, c_load_const_vmu, c_load_const_bcu,
-       c_load_const_both (not measured)
-   * - First burst of a limb held by the store fence or by a full table of
-       limb entries
+     - c_load_const_both
+   * - First burst of a limb held by the store fence or by full limb
+       entries
      - 2
-     - 0
-     - c_store_fence_held, c_store_entries_full (not measured)
-   * - STORE step records: two steps of one job, all sixteen records in
-       use, a step waiting for its producer while another is served, a
-       retried job's ready step held by the fence
+     - 1
+     - c_store_fence_held (known miss)
+   * - STORE step records
      - 4
-     - 0
-     - c_store_steps_two_of_job, c_store_steps_all_used,
-       c_store_steps_wait_served, c_store_steps_fenced (not measured)
+     - 4
+     -
    * - Automorphism and conversion unit error events
      - 7
      - 7
      -
-   * - Full-side yields and longest transfer waits on both scratchpad sides
-     - 4
-     - 4
+   * - Scratchpad yields and longest transfer waits
+     - 8
+     - 8
      -
    * - Full rings, job table, fault-record queue and step queues
      - 10
-     - 9
-     - c_job_table_full
+     - 10
+     -
    * - Abort with AR or AW held
      - 2
      - 2
@@ -298,51 +298,34 @@ then have not yet been measured by a complete run.
      - 2
      -
    * - Total
-     - 111
-     - 98
-     - 13
+     - 115
+     - 113
+     - 2
 
-The four causes that no top-level case reported in the first complete run
-(NTT_SUM, AUT_SUM, SCRUB_DED and MOD_DED) each have a case that makes the
-error happen: errors:ntt_sum holds a partial sum of the result-row sum tree
-at zero, errors:aut_sum drops one automorphism result row, ecc:scrub_double
-places a double error where only the scrubber reads it, and ecc:mod_double
-flips two bits of a modulus-table entry. The load engine's step queue is
-seen full by the test-load case that sends seven steps back to back, which
-fails unless a step was held. Each of these hit its point in the last
-complete run of ``make coverage`` (inside ``.ci/run``), whose one miss was
-c_job_table_full in lifecycle:lc7_entry_reuse. That case failed there on a
-load write-client change that was then taken out of the design, and it
-passes in ``make test-top`` on the present design.
+c_load_const_both samples both constant requests, of the vector unit and of
+the conversion unit, valid in one cycle. No top-level case of the complete
+run hit it, and only ``test-load`` did. The load engine's constant context
+takes a request only while it is idle, and a unit presents its next request
+only after the step that used the last block has been set up, so the two
+requests can meet only while the context is busy with a block whose consumer
+has already moved on. The case bcu:const_both, added after the complete run,
+makes that happen. Queue 0 runs a VMU_MULC job whose constant data burst is
+held for 8,000 cycles after its AR, and a read error on the job's LOAD,
+itself held for 600 cycles, aborts the job while the context still waits for
+that burst. Queue 1 (BCU_RESCALE) and queue 2 (VMU_MULC) are rung once the
+error is in, and both units then present their requests while the context
+drains. The testbench counts the cycles in which both requests are valid,
+the same condition as the cover point, and the case fails when the count is
+zero. The case also checks that the constant burst was still held when the
+other queues were rung. ``coverpoints.txt`` now names bcu:const_both for
+this point.
 
-The points added since that run cover the automorphism unit's accepted
-steps, the LOAD contexts, the key stream held at released plus ring size,
-the constant context serving each of its two consumers and both at once,
-and the store's limb entries (a new attempt's first burst held by the fence
-while the old attempt has writes outstanding, and a first burst held with
-every limb entry in use). They name ``test-top`` where no single case is
-written for them, so any top-level case may hit them.
-The four STORE record points sit in the step records of the store engine
-and name ``test-store`` and one top-level case each. The store unit
-testbench fills all sixteen records with two producer-bound steps of each of
-eight jobs and checks that a step of a ninth job is held until a record
-frees. The limb-entry point names transfers:entries_full, a STORE of 36
-limbs whose first write response is held for 12,000 cycles, so that limbs
-behind it keep their entries until all 32 are in use.
-
-In the unit testbenches of the present run, every one of the 51 points that
-names a unit target was hit by it, among them the four STORE record points,
-the store and load step queues seen full, and the key stream held at its
-window. ``test-load`` also hits the four LOAD context and constant points,
-and ``test-spad`` the four yield and longest-wait points, but those name
-top-level cases and wait for them.
-
-``dv/cov/known_misses.txt`` lists one point. c_store_fence_held is at the
-issue stage, after the step records, and the records already hold every
-ready step of a job whose older attempt still has limb entries. The issue
-stage's check is therefore a second guard that no case reaches, and the
-fence itself is covered by c_store_steps_fenced. This is read from the
-design and not proved.
+``dv/cov/known_misses.txt`` lists c_store_fence_held. That point is at the
+store engine's issue stage, after the step records, and the records already
+hold every ready step of a job whose older attempt still has limb entries.
+The check of the issue stage is therefore a second guard that no case
+reaches, and the fence itself is covered by c_store_steps_fenced. This is
+read from the design and not proved.
 
 Forced faults
 =============
@@ -353,23 +336,24 @@ zero, so a force that misses its target cannot pass as a detected fault.
 Forces hold one bit high and the next bit low. Where the forced word
 carries a residue beside it, an event is a cycle in which the word is taken
 with a value that no longer matches that residue. A change by a power of
-two is never a multiple of 127, so this is exactly a cycle in which the
+two is never a multiple of 127, so such a cycle is exactly one in which the
 force changed the word. Registers without a residue are followed beside the
 force from the values they load. The cycle of the release is not counted,
 because the release comes before the edge that would take the word. The
 count is printed beside the force in the simulation log.
 
-The forced sites and what each counts are listed below.
+The forced sites and the events each counts are listed below.
 
 .. list-table:: Forced-fault sites and the events they count
    :header-rows: 1
+   :widths: 34 30 36
 
    * - Site
      - Cases
      - Counted event
    * - NTT second column, butterfly 5, forward sum bits 3 and 4
      - lifecycle:lc1_dispatch_abort, lifecycle:lc3_late_slverr,
-       abort:decerr_flood, test-ntt
+       abort:decerr_flood, storeq:abort_many, test-ntt
      - forward result taken with its residue broken
    * - Vector lane 37, operand register after the residue prediction
      - vmu:residue_lane, test-vmu
@@ -404,96 +388,112 @@ The forced sites and what each counts are listed below.
      - test-modmul
      - every one of the 14 sites changed a result at least once
    * - Poisoned scratchpad read, modulus double error
-     - test-aut, test-bcu, test-ntt, test-vmu
+     - test-aut, test-bcu, test-ntt, test-vmu, test-store (and the
+       modulus double error in test-load)
      - poisoned read taken, lookup answered with the double error
-   * - Memory-side flips, read and write errors, held B, AW and ARREADY
-     - 62 top-level cases
+   * - Read and write error responses, descriptor and completion-write
+       errors
+     - test-load, test-store, test-cmd
+     - error beat or response taken by the engine, injected error consumed
+   * - Memory-side flips, read and write errors, held R, B, AW and ARREADY
+     - every top-level case that injects one
      - every injection fired at least once by the end of the case
 
 The conversion-unit case bcu:abort_both_bcu forces the operand register of
-lane 5, which both passes of a BCU_EXT step load for every product, from
-the first conversion read after both units are busy. The abort bound is
-measured from the first error event of either unit, with both units busy
-at the event, no scratchpad read of either unit past 64 cycles, both units
-released from the job, and no new AR or AW of the job past the bound.
+lane 5 for 40 cycles, from a conversion read after both units are busy. The
+lane takes a word of every 64-word read, in the scaling pass of BCU_EXT as
+in its accumulation pass, so every product of the step passes the register
+while its enable is set. The abort bound is measured from the first error
+event of either probed unit once the force is placed. The case checks that
+this event came from the conversion unit alone, that both units were busy
+at the event, that neither unit read the scratchpad more than 64 cycles
+after it, that both units were released from the job, and that no new AR
+or AW of the job was presented past the bound. The model expects the
+completion and fault records with UNIT 8 (BCU) and cause RESIDUE.
+bcu:abort_both_aut makes the same checks with the automorphism unit forced.
 Scratchpad, seed-table, constant-table and modulus-table flips write the
-RAM model directly and cannot miss.
+RAM model directly and cannot miss, and the outcome the model expects shows
+that the word was read.
 
 Exclusions
 ==========
 
-Six entries exclude 145 lines and 44 branches. One entry removes the
-assertion-only code in the ``ifndef SYNTHESIS`` blocks of every
-RTL file, three remove case defaults that no input can reach, and two remove
-the elaboration-time functions of the RAM tile wrappers, which only compute
-localparams and never run in simulation. Each entry and its reason is in
-``dv/cov/exclusions.txt``. An entry that no longer matches any point fails
-the check, and the report prints the source text of each excluded line so
-that a shifted line number shows.
+Six entries of ``dv/cov/exclusions.txt`` leave code out of the figures,
+each with its reason. One entry removes the assertion-only code in the
+``ifndef SYNTHESIS`` blocks of every RTL file. Three remove case defaults
+that no input can reach, in the command processor's queue registers and in
+the source-to-unit functions of the integrity unit and its fault log. Two
+remove the elaboration-time functions of the RAM tile wrappers, which only
+compute localparams and never run in simulation. An entry that no longer
+matches any point fails the check, and the report prints the source text of
+each excluded line so that a shifted line number shows. The integrity
+unit's entry had shifted (section `Line and branch coverage`_), and it
+still matched a point, so the check did not catch it.
 
-What was run and what was not
-=============================
+Changes after the complete run
+==============================
 
-The run took 5,969 s of wall time from an empty build folder with
-``JOBS=2``, ``COV_PAR=2`` and ``TB_PAR=2``, on a shared machine with a load
-average of about 17 on eight cores. The two top-level builds took 55
-minutes of it, because the jobserver of ``cov-runs`` held each of them to
-one compiler process (the build now leaves that jobserver and compiles with
-``JOBS`` processes, as ``test-top`` does). The 176 cases then took 40
-minutes. Their simulations took 4,008 s together, 1.5 to 2 times the same
-cases without coverage on the same machine, and the unit testbenches ran
-beside them. All eleven unit runs passed, and 174 top-level cases passed
-with 2 known failures (``aut:store_beside``, ``bcu:abort_both_bcu``), whose
-data is not in the figures. The conversion unit test was run once more
-after its full-queue case was added, and its data replaced that of the
-first run before the merge and the report were repeated. The closing line
-was ``coverage: 101 passed, 4 failed``, the four failures being the cover
-points above. The same data reported again after the known-miss list was
-added closes with ``coverage: 106 passed, 0 failed``.
+The present tree differs from commit 2521371 by the additions below, which
+no complete ``make coverage`` has measured.
 
-A run of ``make coverage`` on the present tree, with the forced-fault
-counts and the eight new cover points, was started with ``JOBS=3`` and
-``TB_PAR=3`` on a machine shared with other builds at a load average near
-30. Its ``test-common`` and ``test-modmul`` runs passed, the latter with
-the new check that every one of its 14 fault sites changed a result. The
-top-level build was still compiling after an hour when the run was stopped,
-with no top-level case run and no report. The line
-and branch figures and the cover-point counts above are therefore those of
-the earlier runs, and the new cover points and the top-level forced-fault
-counts have not been measured by a complete run. Without coverage,
-``make test-ntt``, ``test-vmu``, ``test-aut`` and ``test-bcu`` passed with
-the forced-fault counts, each force injecting between 3 and 17 faults that
-the unit took. The top-level testbench with the counts passed Verilator's
-lint with the cover points bound, but it was not built or run.
+* RTL: the shared step queue ``vz_step_queue`` in the NTT, vector,
+  automorphism and conversion units, and the automorphism result buffer's
+  RAM read decided a cycle ahead and registered per macro group.
+* Top-level cases: nine ordering cases in ``top_long.list``
+  (ordering:cpl_after_writes to ordering:retire_wait_wdog),
+  ordering:wait_prev_overwrite in ``top.list``, and bcu:const_both (seed
+  9400) in ``top.list``.
+* Unit testbenches: the step queue test of ``test-common``, and the counts of
+  injected errors in ``test-load``, ``test-store`` and ``test-cmd``.
+* Top-level testbench: the count of cycles with both constant requests
+  valid, and the check that the first error event of bcu:abort_both_bcu and
+  bcu:abort_both_aut came from the forced unit.
+* The exclusion of the unreachable default of ``src_unit`` moved to line 83.
 
-The run on the present tree (commit 4380aeb, with the case
-transfers:entries_full and the known-miss entry added to the tree while the
-top-level build was still compiling) started at 19:05 UTC on a machine
-shared with seven other builds at a load average of 20 to 30. All eleven
-unit runs passed, ``test-store`` with 44,769 checks and no failure. The two
-top-level coverage builds took 57 and 47 minutes, and the top-level cases
-started at 20:49. When this report was written 202 of the 214 cases had
-run, all of them passing, and the merge, the cover-point check and the
-closing line had not been produced. The same report script, run by hand
-over the eleven unit data files and those 202 cases, gives 6,399 of 6,400
-lines (100.0%) and 1,962 of 1,966 branches (99.8%), with every unit at
-97.3% of branches or more. These are interim figures, not those of a
-finished ``make coverage``. The data files of the cases
-that had run show that errors:ntt_sum, ecc:scrub_double and ecc:mod_double
-each report their cause at the top level, transfers:entries_full passed and
-held a first burst with all 32 limb entries in use, and every top-level
-point was hit by its named case except c_load_const_both (both consumers
-requesting a constant block in one cycle), which no case had hit and which
-only ``test-load`` reaches so far. The twelve stress cases still to run
-could change that.
+The changed top-level cases were run without coverage on the present tree,
+and ``make test-top JOBS=2`` was run once after them. Their results are
+listed below.
 
-The following was not measured:
+.. list-table:: Runs on the present tree without coverage
+   :header-rows: 1
+   :widths: 30 70
 
-* toggle and expression coverage, which Verilator can collect but which the
-  requirement does not ask for;
+   * - Run
+     - Result
+   * - bcu:const_both
+     - passed; the constant burst was still held when queues 1 and 2 were
+       rung, both requests were valid in 6,944 cycles, queue 0's job
+       completed OK at its second attempt (READ_SLVERR on LOAD limb 3 at
+       the first)
+   * - bcu:abort_both_bcu
+     - passed; 9 words changed by the force, first error event from the
+       conversion unit alone, last scratchpad read 2 and 3 cycles after it,
+       both units released 24 and 27 cycles after it, record UNIT 8 and
+       cause RESIDUE
+   * - bcu:abort_both_aut
+     - passed; 5 words changed by the force, first error event from the
+       automorphism unit alone, record UNIT 7 and cause RESIDUE
+   * - ``make test-top JOBS=2``
+     - ``166 passed, 0 failed``, no known failures
+
+A copy of bcu:abort_both_bcu whose check named the automorphism unit as the
+forced one failed, as did a conversion case without vector steps given the
+check of both constant requests, so both new checks can fail. Because the
+RTL changed after 2521371, the figures of the complete run are not a
+measurement of the present design.
+
+What was not measured
+=====================
+
+The following was not measured by ``make coverage``:
+
+* toggle and expression coverage, which Verilator can collect but the
+  requirements do not ask for;
 * continuous assignments without a conditional operator, which carry no
   Verilator line point;
 * functions in the packages (``vz_pkg`` and the unit packages), which carry
   no points, so they are reached only through their callers' figures;
+* ``test-top-full``, ``perf-ntt24``, ``perf-keyswitch`` and
+  ``test-keyswitch``, whose cases are not in the two lists;
 * the formal proofs, the mutant runs and gate-level simulation, which are
   separate targets.

@@ -50,12 +50,13 @@ list of the README.
      - Full-row VMU writes in the key inner product blocked load beats and
        capped read-port use at 4d/(4d+2).
      - R skid FIFO of at least 8 beats per port, load write client draining
-       two beats per port per cycle. At most 64 key bursts at the ports and
-       128 beyond the landed count, so bursts that memory returns out of
-       order do not hold back the key ring.
-     - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3: the read ports are
-       busy 87.4%, 100.0% and 99.5% of the key inner product with one, two
-       and three digits at 200-cycle latency, target 85%)
+       two beats per port per cycle. At most 24 key bursts per port beyond
+       the landed count and 256 landing slots, so bursts that memory returns
+       out of order do not hold back the key ring.
+     - ``make perf-keyswitch`` (vmu:perf_d1 to vmu:perf_d3: the read ports
+       are busy 84.8%, 94.0% and 96.7% of the key inner product with one,
+       two and three digits at a fixed 200-cycle latency, target 85%, so
+       vmu:perf_d1 is a known failure)
    * - DR-4
      - high
      - Four key-switch jobs whose key streams were separate steps held all
@@ -70,15 +71,15 @@ list of the README.
      - Passes alternate from the input, and an in-place step with an odd pass
        count names a second temporary slot, enforced by validation rule 11.
      - ``make test-ntt`` (in place at log N 13, 14, 15), ``make test-top``
-       (in place at log N 13, rule 11)
+       (ntt:inplace_13, validation:rule_11)
    * - DR-6
      - high
      - SLVERR on the last B of the last limb arrived as the write count
        reached zero, so the job could retire OK with a lost write.
      - Drained is reported only after any B error, the integrity unit owns
        the outcome, events carry entry and attempt tags.
-     - ``make test-top`` (SLVERR on the last beat of the last limb),
-       ``make model``
+     - ``make test-top`` (lifecycle:lc6_last_b and errors:bresp_slverr,
+       SLVERR on the B of the last limb's trailer), ``make model``
    * - DR-7
      - high
      - A job retired after the second timeout left its entry's counters to
@@ -232,10 +233,11 @@ through it, and each finding below was fixed in the architecture.
      - In the key inner product with one digit the VMU's result rows and
        the load beats fill the write side exactly, and a choice among the
        oldest beats accepts about 75% of R beats.
-     - The same choice among all buffered beats, and VMU result rows
-       written in halves of 64 banks.
-     - ``make perf-keyswitch`` (vmu:perf_d1, the read ports busy 87.4% of
-       the key inner product with one digit, target 85%)
+     - The same choice among all buffered beats. Writing VMU result rows in
+       halves of 64 banks is not built (known issues in the README).
+     - ``make perf-keyswitch`` (vmu:perf_d1, the read ports busy 84.8% of
+       the key inner product with one digit at a fixed 200-cycle latency,
+       target 85%, a known failure)
    * - DR-16
      - high
      - A long two-operand VMU step holds every read bank, so another
@@ -256,10 +258,10 @@ through it, and each finding below was fixed in the architecture.
        cycles, below the stated 840, vmu:store_beside_mac_key beside a key
        inner product and bcu:store_beside_ext beside a BCU_EXT step of 16
        sources and 24 targets, both at 1,484 cycles), ``make test-spad`` (full-side phases,
-       eight beats per yield), ``make formal`` (spad_arb A4 to A6: requests
-       that do not fill the side are never held back, a beat loses at most
-       seven cycles to requests that fill it, a yield lasts at most four
-       cycles)
+       eight beats per yield), ``make formal`` (properties A4 to A6 of
+       spad_arb:clients2 to clients4 and spad_arb:tight3: a request is
+       refused only for a stated reason, a presented beat is granted within
+       eight unblocked cycles, a yield lasts at most four cycles)
    * - DR-17
      - high
      - A client write to the scrub row in the RAM cycle of the scrub read
@@ -318,8 +320,9 @@ part in the change worked cases through it.
        descriptor fetch and another job's LOAD during a key stream, whose
        worst LOAD burst of 1,557 cycles misses the case's 1,024-cycle bound
        and is a known failure; vmu:const_port3_full, a constant block beside
-       a LOAD with port 3's trackers full), ``make formal`` (key_window: no
-       burst past releases plus the ring, at most 24 bursts per port)
+       a LOAD with port 3's trackers full), ``make formal`` (key_window:prove,
+       properties K1 and K2: no burst past releases plus the ring, at most 24
+       bursts per port)
    * - DR-20
      - medium
      - With several STORE steps, an aborted attempt's late write and the
@@ -331,9 +334,9 @@ part in the change worked cases through it.
        memory written on B, both retry steps writing the same limbs, another
        job completing during the fence), ``make test-top``
        (storeq:retry_same_limb, storeq:abort_many, storeq:reset_two_stores),
-       and ``make formal`` (proof E1 of
-       the store steps, issue stage and limb tracking in Formal
-       Verification, section Properties and results)
+       and ``make formal`` (store_fence:fence, property E1 of the Formal
+       Verification document: no burst of a retried attempt is pushed while
+       a limb entry of the job's older attempt has writes unacknowledged)
    * - DR-21
      - low
      - Four STOREs waiting limb by limb on their producers held every store
@@ -392,10 +395,13 @@ part in the change worked the cases below through the revision.
        cycles against the bound of 8, asserted without restart),
        ``make test-load`` and ``make test-store`` (one group held back
        beside four streams, every take checked against the longest-waiting
-       order), ``make formal`` (spad_arb: a partial request is held only on
-       an aged group, no beat waits past eight cycles),
-       ``make test-top`` (xfer:group_hold_bcu, xfer:group_hold_vmu and
-       xfer:group_hold_aut)
+       order), ``make formal`` (properties A4 and A5 of spad_arb:clients2
+       to clients4 and spad_arb:tight3: a partial request is held only on
+       an aged group, no beat waits past eight cycles). The top-level cases
+       xfer:group_hold_vmu (``make test-top``), xfer:group_hold_bcu and
+       xfer:group_hold_aut (``make test-top-long``) never saw a wait above
+       seven cycles, so they do not reach the hold (known issues in the
+       README).
    * - DR-24
      - high
      - The store engine serves job K, whose next read beat is starved. Every
