@@ -320,6 +320,15 @@ zero. The case also checks that the constant burst was still held when the
 other queues were rung. ``coverpoints.txt`` now names bcu:const_both for
 this point.
 
+bcu:const_both was also run alone on a coverage build of the top-level
+testbench (``tb_vz_top`` on the reduced scratchpad) of the present tree,
+with its data file in ``build/cov/data/``. ``make cov-report
+COV_UNITS=""``, with the case list holding this case only, reports
+c_load_const_both hit by bcu:const_both, 6,942 times. That report's other
+checks fail, because the data of one case is not a complete run, and it
+shows that the corrected exclusion of the integrity unit matches its
+default item at line 83.
+
 ``dv/cov/known_misses.txt`` lists c_store_fence_held. That point is at the
 store engine's issue stage, after the step records, and the records already
 hold every ready step of a job whose older attempt still has limb entries.
@@ -388,8 +397,8 @@ The forced sites and the events each counts are listed below.
      - test-modmul
      - every one of the 14 sites changed a result at least once
    * - Poisoned scratchpad read, modulus double error
-     - test-aut, test-bcu, test-ntt, test-vmu, test-store (and the
-       modulus double error in test-load)
+     - test-ntt, test-vmu, test-bcu and test-store (both), test-aut
+       (poisoned read), test-load (modulus double error)
      - poisoned read taken, lookup answered with the double error
    * - Read and write error responses, descriptor and completion-write
        errors

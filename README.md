@@ -194,7 +194,7 @@ Each figure below names the make target that measured it.
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model | | `make test-top` (CI): 166 cases, 166 passed, no known failures (`make test-top JOBS=2` on the present tree); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
-| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit 2521371, 270 of 270 runs passed (11 unit suites, 259 top-level cases): lines 6,665 of 6,667 (100.0%), branches 2,026 of 2,030 (99.8%), every unit at 97.3% of branches or more, 113 of 115 cover points hit, c_store_fence_held a listed known miss and c_load_const_both missed, closing line `coverage: 121 passed, 1 failed`; the case written for c_load_const_both (bcu:const_both) and the RTL changes since that commit have not been run with coverage (`doc/coverage.rst`) | `make coverage` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit 2521371, 270 of 270 runs passed (11 unit suites, 259 top-level cases): lines 6,665 of 6,667 (100.0%), branches 2,026 of 2,030 (99.8%), every unit at 97.3% of branches or more, 113 of 115 cover points hit, c_store_fence_held a listed known miss and c_load_const_both missed, closing line `coverage: 121 passed, 1 failed`; the case written for c_load_const_both (bcu:const_both) hits it in a coverage run of that case alone on the present tree; the RTL changes since 2521371 have not been measured by a complete run (`doc/coverage.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors; M83, M84 and the rows M138 to M141 of the automorphism result buffer's read one cycle ahead were run against `test-aut`, 5 killed, M141 a listed survivor | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
@@ -306,8 +306,9 @@ with its reason.
   read one cycle ahead, the ordering cases and bcu:const_both were taken
   in, so its figures are not those of the present design. It missed the
   cover point c_load_const_both (both constant consumers requesting in one
-  cycle), which bcu:const_both now reaches in `make test-top` by the
-  testbench's own count of that condition, not yet by a coverage run. The
+  cycle). bcu:const_both now reaches it, in `make test-top` by the
+  testbench's own count of that condition and in a coverage run of that
+  case alone, not yet in a complete run. The
   store fence point at the issue stage (`c_store_fence_held`) is listed as
   a known miss, because the step records hold a fenced job's steps before
   they reach it.
