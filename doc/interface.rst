@@ -1463,7 +1463,12 @@ once per attempt. A BCU_RESCALE step reports its L - 1 result limbs and
 finishes with the last of them.
 
 The DETAIL of a basis conversion event is listed below. LIMB is the result
-limb, or the source limb j for an error in the scaling pass.
+limb, or the source limb j for an error in the scaling pass. For BCU_EXT and
+BCU_LINCOMB the term of a read is the source limb j whose word, or scaled
+word, was read, also in the scaling pass. The term of a BCU_RESCALE read is
+not specified. The chunk is the word index within the limb read divided by
+64. A source read by every result limb (BCU_LINCOMB) reports its first
+reader, result limb 0.
 
 .. list-table:: Basis conversion event detail
    :header-rows: 1
@@ -1560,11 +1565,15 @@ block errors belongs to one attempt of one job.
      - basis conversion constant RAM double error
 
 WATCHDOG and DRAIN_TIMEOUT are reported by the integrity unit (UNIT 9) with
-STEP and LIMB zero. The DETAIL of every event is a 64-bit value whose bits
-not named in its layout are zero. The layouts of load, store and queue
-events are given in section Errors of Internal interfaces, those of
-scratchpad scrub, vector, automorphism and basis conversion events in the
-sections on those units, and the others are listed below.
+STEP and LIMB zero. Queue errors are reported by the command processor
+(UNIT 1) in a record without a job, with STEP, LIMB, ATTEMPTS and JOB_TAG
+zero and the ring index of the failing descriptor (DESC_CHECKSUM, DESC_READ)
+or completion record (CPL_WRITE) in both RING_INDEX and DETAIL. The DETAIL of
+every event is a 64-bit value whose bits not named in its layout are zero.
+The layouts of load and store events are given in section Errors of Internal
+interfaces, those of scratchpad scrub, vector, automorphism and basis
+conversion events in the sections on those units, and the others are listed
+below.
 
 .. list-table:: DETAIL of NTT, integrity, key-stream and constant-block events
    :header-rows: 1
@@ -1606,7 +1615,9 @@ sections on those units, and the others are listed below.
 
 The pass of an NTT event counts from 0 for the pass that reads SLOT_IN, and
 the beat is the number of the 64-word read beat within the pass, from 0 to
-N/64-1.
+N/64-1. The order in which a pass reads its beats is not specified, so a
+scratchpad double error in a given word fixes the check and the pass of its
+event but not the beat.
 A DRAIN_TIMEOUT record keeps the cause of the abort in DETAIL because its
 own UNIT, STEP and LIMB replace those of the aborting event.
 
@@ -2097,16 +2108,47 @@ Each unit drives one ``err_event_t`` port and reports only the first error of
 each job attempt; errors without a job clear ``has_job``. Events whose
 attempt is not the entry's current attempt are dropped by the integrity unit.
 A unit whose modulus lookup returns ``ded`` raises MOD_DED for the job of
-that limb. The DETAIL of a load event holds the beat's byte address for
-READ_SLVERR and READ_DECERR, the burst address for LOAD_EXTENT, the region
-word address for REGION, the computed checksum in bits 63:32 and the trailer
-value in bits 31:0 for LOAD_CHECKSUM, the expected log N and modulus index in
-the upper word and word 1 of the trailer in the lower word, both in the
-layout of trailer word 1, for TRAILER, q for LOAD_RANGE and the modulus
-index for MOD_DED. The DETAIL of a store event holds the
-burst address for WINDOW, WRITE_SLVERR and WRITE_DECERR. EXOKAY on B or R is
-taken as SLVERR. The DETAIL of the other units' events is listed in
-section `Detected errors`_.
+that limb, with the modulus index in DETAIL bits 5:0. The DETAIL of load
+and store events is listed below. Addresses in card memory are byte
+addresses. The region word address is relative to the job's region and is
+the first word of the granule that failed the check, so with GRANULE 0 it is
+the first word of the limb. EXOKAY on B or R is taken as SLVERR. The DETAIL
+of the other units' events is listed in section `Detected errors`_.
+
+.. list-table:: DETAIL of load and store events
+   :header-rows: 1
+
+   * - Unit
+     - Cause
+     - DETAIL
+   * - 2 load
+     - READ_SLVERR, READ_DECERR
+     - address of the read beat with the error response
+   * - 2 load
+     - LOAD_EXTENT
+     - address of the burst
+   * - 2 load, 3 store
+     - REGION
+     - region word address of the granule
+   * - 2 load
+     - LOAD_CHECKSUM
+     - computed checksum in bits 63:32, trailer CHECKSUM in bits 31:0
+   * - 2 load
+     - TRAILER
+     - expected LOG_N and MOD_INDEX in bits 63:32 and trailer word 1 in bits
+       31:0, both in the layout of trailer word 1
+   * - 2 load
+     - LOAD_RANGE
+     - q of the limb
+   * - 2 load, 3 store
+     - MOD_DED
+     - modulus index in bits 5:0
+   * - 3 store
+     - WINDOW, WRITE_SLVERR, WRITE_DECERR
+     - address of the burst
+   * - 3 store
+     - SPAD_DED
+     - address of the W beat sent with WSTRB zero
 
 The attempt number carried by commands and events is a per-entry counter
 that advances at every attempt start, the first attempt of a new owner

@@ -704,6 +704,49 @@ def test_spad_flips():
         assert (out.final.read(dst.addr, 1 << 12) == src.data[0]).all()
 
 
+def _detail_of(out, queue=0, index=0):
+    record, mask = out.completions[queue][index]
+    return record[4] | record[5] << 32, mask[4] | mask[5] << 32, record[3] & 0xF
+
+
+def test_detail_store_spad_and_region():
+    # a store double error names its W beat, a region error the granule's first word
+    case = Case("t", 12)
+    case.modulus(0, _prime(12))
+    queue = case.queue(0)
+    src = case.limbs(12, [0])
+    dst = case.out_limbs(12, [0])
+    job = queue.job(log_n=12, region_slots=1, window=Case.window_of(dst))
+    job.check_detail = True
+    load = job.load(src, slot=0)
+    job.store(dst, slot=0, producer=load, sync_whole=True)
+    job.spad_flip(load, 1234, 2)
+    out = engine.Model(case).run()
+    assert _detail_of(out) == (dst.addr + 1234 // 16 * 64, (1 << 64) - 1, spec.UNIT_STORE)
+
+    case = Case("t", 13)
+    case.modulus(0, _prime(12))
+    src = case.limbs(12, [0])
+    dst = case.out_limbs(12, [0])
+    job = case.queue(0).job(log_n=12, region_slots=1, window=Case.window_of(dst))
+    job.check_detail = True
+    job.load(src, reg=arith.Quad(base=8, index=0, incr=16))
+    out = engine.Model(case).run()
+    assert _record_of(out)[:3] == (spec.ST_FAULT, 3, spec.CAUSE_REGION)
+    assert _detail_of(out) == (2048, (1 << 64) - 1, spec.UNIT_LOAD)
+
+
+def test_detail_queue_error_record():
+    case = Case("t", 14)
+    case.check_detail = True
+    job, _, _ = _valid_job(case)
+    job.bad_checksum = True
+    out = engine.Model(case).run()
+    words, mask = out.faults[0]
+    assert words[0] == spec.CAUSE_DESC_CHECKSUM << 8 | spec.UNIT_CMD << 16
+    assert (words[1], words[3], words[4]) == (0, 0, 0) and mask == [0xFFFFFFFF] * 5
+
+
 def test_seed_fault_clears_valid():
     case = Case("t", 12)
     job, _, _ = _valid_job(case)

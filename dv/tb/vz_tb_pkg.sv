@@ -616,9 +616,9 @@ package vz_tb_pkg;
   // ===========================================================================
 
   function automatic string cpl_text(beat_t rec);
-    return $sformatf("tag %h ring %0d queue %0d status %0d attempts %0d cause %0d rule %0d unit %0d step %0d limb %0d",
+    return $sformatf("tag %h ring %0d queue %0d status %0d attempts %0d cause %0d rule %0d unit %0d step %0d limb %0d detail %h",
                      rec[31:0], rec[47:32], rec[51:48], rec[67:64], rec[71:68], rec[79:72],
-                     rec[87:80], rec[99:96], rec[103:100], rec[110:104]);
+                     rec[87:80], rec[99:96], rec[103:100], rec[110:104], rec[191:128]);
   endfunction
 
   function automatic bit cpl_matches(cpl_exp_t expected, beat_t rec);
@@ -632,9 +632,9 @@ package vz_tb_pkg;
   endfunction
 
   function automatic string fault_text(fault_t rec);
-    return $sformatf("queue %0d has_job %0d cause %0d unit %0d step %0d limb %0d ring %0d attempts %0d tag %h",
+    return $sformatf("queue %0d has_job %0d cause %0d unit %0d step %0d limb %0d ring %0d attempts %0d tag %h detail %h",
                      rec[3:0], rec[4], rec[15:8], rec[19:16], rec[23:20], rec[30:24], rec[47:32],
-                     rec[51:48], rec[95:64]);
+                     rec[51:48], rec[95:64], rec[159:96]);
   endfunction
 
 endpackage

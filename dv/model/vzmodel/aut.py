@@ -58,6 +58,17 @@ def reserved(words):
 # Execution
 # -----------------------------------------------------------------------------
 
+# DETAIL check source of a scratchpad read
+READ_CHECK = 1
+
+
+def _read_detail(attempt):
+    def detail(word):
+        row, known = attempt.spad_row(word)
+        return READ_CHECK << 56 | row, (0xFF << 56) | known | ((1 << 56) - 1) & ~0x7FFF
+    return detail
+
+
 def run(attempt, step):
     slot_in, slot_out, k = fields(step.words)
     n = attempt.n
@@ -67,7 +78,7 @@ def run(attempt, step):
         if not attempt.known[src:src + n].all():
             raise ModelError("job %#x step %d permutes scratchpad words no step wrote"
                              % (attempt.hdr.job_tag, step.index))
-        attempt._read(step.index, limb, src, n)
+        attempt._read(step.index, limb, src, n, spec.UNIT_AUT, _read_detail(attempt))
         dst = (slot_out + limb) * n
         attempt.region[dst:dst + n] = attempt.region[src:src + n][mapping]
         attempt.known[dst:dst + n] = True

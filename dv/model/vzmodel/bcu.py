@@ -181,22 +181,47 @@ def fetch_block(attempt, step, f):
     taddr = f.const_addr + 4 * count
     words, resp = inject.read_beat(taddr, model.mem.read(taddr, spec.BEAT_WORDS))
     if resp != spec.RESP_OKAY:
-        raise Abort(attempt._read_cause(resp), step.index, 0)
+        raise Abort(attempt._read_cause(resp), step.index, 0, detail=taddr)
     mod_index = step.first_mod
-    if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != attempt.hdr.log_n:
-        raise Abort(spec.CAUSE_TRAILER, step.index, 0)
-    if int(words[0]) != arith.limb_checksum(values, model.moduli[mod_index].q):
-        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, 0)
+    log_n = attempt.hdr.log_n
+    if (int(words[1]) & 0x3F) != mod_index or ((int(words[1]) >> 8) & 0x1F) != log_n:
+        expected = (log_n << 8) | mod_index
+        raise Abort(spec.CAUSE_TRAILER, step.index, 0, detail=expected << 32 | int(words[1]))
+    checksum = arith.limb_checksum(values, model.moduli[mod_index].q)
+    if int(words[0]) != checksum:
+        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, 0,
+                    detail=checksum << 32 | int(words[0]))
     return [int(word) for word in values[:f.words]]
 
 
-def _limb(attempt, step, slot, limb):
+# DETAIL check source of a scratchpad read
+READ_CHECK = 1
+
+
+def _reader(opcode, f, j):
+    """Limb reported for a double error in source j, and its DETAIL term, None
+    where the specification leaves the term open."""
+    if opcode == spec.OP_BCU_EXT:
+        return j, j
+    if opcode == spec.OP_BCU_LINCOMB:
+        return 0, j
+    return (j if j < f.inputs - 1 else 0), None
+
+
+def _limb(attempt, step, slot, limb, term=None):
     n = attempt.n
     start = slot * n
     if not attempt.known[start:start + n].all():
         raise ModelError("job %#x step %d converts scratchpad words no step wrote"
                          % (attempt.hdr.job_tag, step.index))
-    attempt._read(step.index, limb, start, n)
+
+    def detail(word):
+        mask = (1 << 64) - 1
+        if term is None:
+            mask &= ~(0x3F << 16)
+        return READ_CHECK << 56 | (term or 0) << 16 | (word - start) // 64, mask
+
+    attempt._read(step.index, limb, start, n, spec.UNIT_BCU, detail)
     return attempt.region[start:start + n].astype(np.uint64)
 
 
@@ -268,9 +293,11 @@ def run(attempt, step):
                 continue
             model.out.ecc_uncorr += 1
             model.out.ecc_uncorr_exact = False
-            raise Abort(spec.CAUSE_CONST_DED, step.index, limb, unit=spec.UNIT_BCU)
+            raise Abort(spec.CAUSE_CONST_DED, step.index, limb, unit=spec.UNIT_BCU,
+                        detail=fault.word)
 
-    inputs = [_limb(attempt, step, f.slot_in + j, j) for j in range(f.inputs)]
+    inputs = [_limb(attempt, step, f.slot_in + j, *_reader(step.opcode, f, j))
+              for j in range(f.inputs)]
     if step.opcode == spec.OP_BCU_EXT:
         in_qs = [model.moduli[f.src_mod + j].q for j in range(f.inputs)]
     elif step.opcode == spec.OP_BCU_RESCALE:

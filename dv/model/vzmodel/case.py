@@ -96,6 +96,8 @@ class Job:
         self.bad_moduli = set()
         # the records compare DETAIL where the specification fixes it
         self.check_detail = False
+        # first page of the job's region, where the case fixes it (a job alone)
+        self.first_page = None
 
     @property
     def n(self):
@@ -278,6 +280,8 @@ class Case:
         self.injections = []
         # moduli whose seed table holds a double error from the start
         self.seed_faults = set()
+        # seed word with the double error, by modulus, where the case knows it
+        self.seed_words = {}
         # scratchpad words, as (page, word), with a double error that only the
         # scrubber reads, each found exactly once
         self.scrub_faults = []

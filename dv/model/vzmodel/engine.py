@@ -14,6 +14,10 @@ from . import units
 from .case import ModelError
 
 FULL = 0xFFFFFFFF
+DETAIL_ALL = (1 << 64) - 1
+
+# DETAIL check source of an NTT scratchpad read
+NTT_CHECK_READ = 2
 
 # unit that reports each job cause, None where the specification leaves it open
 CAUSE_UNIT = {
@@ -343,7 +347,8 @@ class Attempt:
             if step.first_mod + limb in self.job.bad_moduli:
                 self.model.out.ecc_uncorr += 1
                 self.model.out.ecc_uncorr_exact = False
-                raise Abort(spec.CAUSE_MOD_DED, None, limb, unit=None)
+                raise Abort(spec.CAUSE_MOD_DED, None, limb, unit=None,
+                            detail=step.first_mod + limb)
 
     # scratchpad errors ------------------------------------------------------
 
@@ -351,14 +356,24 @@ class Attempt:
         for word in [w for w in self.flipped if start <= w < start + count]:
             del self.flipped[word]
 
-    def _read(self, s, limb, start, count):
-        """A unit reads region words [start, start+count) once."""
+    def _read(self, s, limb, start, count, unit=None, detail=None):
+        """A unit reads region words [start, start+count) once. `detail` maps the
+        region word with the double error to its DETAIL and DETAIL mask."""
         for word in sorted(w for w in self.flipped if start <= w < start + count):
             if self.flipped[word] == 1:
                 self.model.out.ecc_corr += 1
             else:
                 self.model.out.ecc_uncorr += 1
-                raise Abort(spec.CAUSE_SPAD_DED, s, limb, unit=None)
+                value, mask = detail(word) if detail else (None, DETAIL_ALL)
+                raise Abort(spec.CAUSE_SPAD_DED, s, limb, unit=unit, detail=value,
+                            detail_mask=mask)
+
+    def spad_row(self, word):
+        """Scratchpad row of a region word and the row bits that the model
+        knows, which are all of them only when the case fixes the region's page."""
+        page = getattr(self.job, "first_page", None)
+        row, _ = spec.spad_place(page or 0, word)
+        return row, 0x7FFF if page is not None else 0x1F
 
     # granules ---------------------------------------------------------------
 
@@ -401,9 +416,9 @@ class Attempt:
                 entry["trailer"] = base
         return limbs
 
-    def _check_region(self, s, limb, region, length):
+    def _check_region(self, s, limb, region, length, unit=None):
         if region < 0 or region + length > self.size:
-            raise Abort(spec.CAUSE_REGION, s, limb, unit=None)
+            raise Abort(spec.CAUSE_REGION, s, limb, unit=unit, detail=region)
 
     # steps -----------------------------------------------------------------
 
@@ -415,7 +430,7 @@ class Attempt:
             q = self.model.moduli[mod_index].q
             values = np.zeros(self.n, dtype=np.uint64)
             for offset, (addr, region, granule_region, granule_len) in enumerate(entry["data"]):
-                self._check_region(step.index, limb, granule_region, granule_len)
+                self._check_region(step.index, limb, granule_region, granule_len, spec.UNIT_LOAD)
                 if not _inside(addr, addr + spec.BURST_BYTES, extent):
                     raise Abort(spec.CAUSE_LOAD_EXTENT, step.index, limb, detail=addr)
                 burst = self._read_burst(addr, step.index, limb)
@@ -466,13 +481,14 @@ class Attempt:
             q = self.model.moduli[mod_index].q
             values = np.zeros(self.n, dtype=np.uint64)
             for offset, (addr, region, granule_region, granule_len) in enumerate(entry["data"]):
-                self._check_region(step.index, limb, granule_region, granule_len)
+                self._check_region(step.index, limb, granule_region, granule_len, spec.UNIT_STORE)
                 if not _inside(addr, addr + spec.BURST_BYTES, window):
                     raise Abort(spec.CAUSE_WINDOW, step.index, limb, detail=addr)
                 if not self.known[region:region + spec.BURST_WORDS].all():
                     raise ModelError("job %#x step %d stores scratchpad words no step wrote"
                                      % (self.hdr.job_tag, step.index))
-                self._read(step.index, limb, region, spec.BURST_WORDS)
+                self._read(step.index, limb, region, spec.BURST_WORDS, spec.UNIT_STORE,
+                           self._store_detail(addr, region))
                 chunk = self.region[region:region + spec.BURST_WORDS]
                 values[offset * spec.BURST_WORDS:(offset + 1) * spec.BURST_WORDS] = chunk
                 self.model.record_store(addr, q)
@@ -492,6 +508,19 @@ class Attempt:
                 raise Abort(spec.CAUSE_WRITE_DECERR if resp == spec.RESP_DECERR
                             else spec.CAUSE_WRITE_SLVERR, step.index, limb, detail=taddr)
 
+    @staticmethod
+    def _store_detail(addr, region):
+        """A store SPAD_DED names the W beat that went out with WSTRB zero."""
+        def detail(word):
+            return addr + (word - region) // spec.BEAT_WORDS * spec.BEAT_BYTES, DETAIL_ALL
+        return detail
+
+    @staticmethod
+    def _ntt_read_detail(word):
+        """The input slot is read in pass 0, and the beat that holds a word
+        follows the unit's read order, which the model does not follow."""
+        return NTT_CHECK_READ << 56, DETAIL_ALL & ~0x3FF
+
     def transform(self, step):
         slot_in, slot_out, slot_tmp, slot_tmp2 = step.slots
         n = self.n
@@ -502,10 +531,13 @@ class Attempt:
             if not self.known[src:src + n].all():
                 raise ModelError("job %#x step %d transforms scratchpad words no step wrote"
                                  % (self.hdr.job_tag, step.index))
-            self._read(step.index, limb, src, n)
+            self._read(step.index, limb, src, n, spec.UNIT_NTT, self._ntt_read_detail)
             if mod.index in self.model.seed_bad:
                 self.model.seed_ded(mod.index)
-                raise Abort(spec.CAUSE_SEED_DED, step.index, limb, unit=spec.UNIT_NTT)
+                word = self.model.case.seed_words.get(mod.index)
+                detail = None if word is None else spec.SEED_WORDS * mod.index + word
+                raise Abort(spec.CAUSE_SEED_DED, step.index, limb, unit=spec.UNIT_NTT,
+                            detail=detail)
             data = self.region[src:src + n]
             psi = ntt.psi_of(mod.chain, self.hdr.log_n)
             if step.opcode == spec.OP_NTT_FWD:
@@ -609,6 +641,17 @@ class Model:
             return None, spec.CAUSE_DESC_CHECKSUM
         return words, 0
 
+    def queue_fault(self, qid, cause, index):
+        """A queue error: the command processor's record without a job, with the
+        ring index of the descriptor or completion record in RING_INDEX and
+        DETAIL. Only cases that check DETAIL compare the fields besides the
+        queue and the cause."""
+        mask = [0x0000_FF1F, 0, 0, 0, 0]
+        if self.case.check_detail:
+            mask = [FULL] * 5
+        self.push_fault(desc.fault_words(qid, False, cause, unit=spec.UNIT_CMD, ring_index=index,
+                                         detail=index), mask)
+
     def run_queue(self, queue):
         qid = queue.qid
         records = self.out.completions.setdefault(qid, [])
@@ -625,11 +668,7 @@ class Model:
                     if words is not None:
                         break
                 if words is None:
-                    # DETAIL holds the descriptor ring index
-                    mask = [0x0000_FF1F, 0, 0, 0, 0]
-                    if self.case.check_detail:
-                        mask[3] = mask[4] = FULL
-                    self.push_fault(desc.fault_words(qid, False, cause, detail=index), mask)
+                    self.queue_fault(qid, cause, index)
                     self.out.irq_status |= spec.IRQ_QSTOP
                     if clear_stops == 0:
                         stopped = cause
@@ -651,8 +690,7 @@ class Model:
                         written = True
                         break
                 if not written:
-                    self.push_fault(desc.fault_words(qid, False, spec.CAUSE_CPL_WRITE),
-                                    [0x0000_FF1F, 0, 0, 0, 0])
+                    self.queue_fault(qid, spec.CAUSE_CPL_WRITE, index)
                     self.out.irq_status |= spec.IRQ_QSTOP
                     if clear_stops == 0:
                         stopped = spec.CAUSE_CPL_WRITE

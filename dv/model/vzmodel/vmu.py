@@ -369,7 +369,7 @@ def _stream_read(attempt, addr, nbytes, s, limb):
     for beat in range(addr, addr + nbytes, spec.BEAT_BYTES):
         words, resp = model.injector.read_beat(beat, model.mem.read(beat, spec.BEAT_WORDS))
         if resp != spec.RESP_OKAY:
-            raise Abort(_read_cause(resp), s, None if model.injector.ranged else limb)
+            raise Abort(_read_cause(resp), s, None if model.injector.ranged else limb, detail=beat)
         out.append(words)
     return np.concatenate(out).astype(np.uint64)
 
@@ -378,16 +378,26 @@ def _trailer_fault(trailer, mod_index, log_n):
     return (int(trailer[1]) & 0x3F) != mod_index or ((int(trailer[1]) >> 8) & 0x1F) != log_n
 
 
+def check_stream(s, limb, words, trailer, mod_index, q, log_n, ranged=False):
+    """Checks of a key limb or constant block in the load engine's order, with
+    the DETAIL of a LOAD limb."""
+    if ranged and np.any(words >= q):
+        raise Abort(spec.CAUSE_LOAD_RANGE, s, limb, detail=q)
+    if _trailer_fault(trailer, mod_index, log_n):
+        expected = (log_n << 8) | mod_index
+        raise Abort(spec.CAUSE_TRAILER, s, limb, detail=expected << 32 | int(trailer[1]))
+    checksum = stream_checksum(words, q)
+    if int(trailer[0]) != checksum:
+        raise Abort(spec.CAUSE_LOAD_CHECKSUM, s, limb, detail=checksum << 32 | int(trailer[0]))
+
+
 def fetch_constants(attempt, step, f):
     """The constant block, checked as the load engine checks it; returns (c, c') per limb."""
     words_count = -(-2 * f.count // spec.BURST_WORDS) * spec.BURST_WORDS
     q = attempt.model.moduli[step.first_mod].q
     words = _stream_read(attempt, f.src_addr, 4 * words_count, step.index, 0)
     trailer = _stream_read(attempt, f.src_addr + 4 * words_count, spec.BEAT_BYTES, step.index, 0)
-    if _trailer_fault(trailer, step.first_mod, attempt.hdr.log_n):
-        raise Abort(spec.CAUSE_TRAILER, step.index, 0)
-    if int(trailer[0]) != stream_checksum(words, q):
-        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, 0)
+    check_stream(step.index, 0, words, trailer, step.first_mod, q, attempt.hdr.log_n)
     return [(int(words[2 * i]), int(words[2 * i + 1])) for i in range(f.count)]
 
 
@@ -400,12 +410,7 @@ def fetch_key_limb(attempt, step, f, limb):
     base = f.src_addr + limb * (8 * n * digits + spec.BURST_BYTES)
     words = _stream_read(attempt, base, 8 * n * digits, step.index, limb)
     trailer = _stream_read(attempt, base + 8 * n * digits, spec.BEAT_BYTES, step.index, limb)
-    if np.any(words >= q):
-        raise Abort(spec.CAUSE_LOAD_RANGE, step.index, limb)
-    if _trailer_fault(trailer, mod_index, attempt.hdr.log_n):
-        raise Abort(spec.CAUSE_TRAILER, step.index, limb)
-    if int(trailer[0]) != stream_checksum(words, q):
-        raise Abort(spec.CAUSE_LOAD_CHECKSUM, step.index, limb)
+    check_stream(step.index, limb, words, trailer, mod_index, q, attempt.hdr.log_n, ranged=True)
 
     # bursts in stream order land in the ring
     ring_bursts = f.key_slots * n // spec.BURST_WORDS
@@ -428,6 +433,10 @@ def fetch_key_limb(attempt, step, f, limb):
 # One vector step
 # -----------------------------------------------------------------------------
 
+# DETAIL check source of a scratchpad read
+READ_CHECK = 1
+
+
 def _check_overlaps(attempt, step, f):
     for result in f.result_ranges():
         for operand in f.operand_ranges():
@@ -442,7 +451,8 @@ def _operand(attempt, step, limb, slot):
     if not attempt.known[start:start + n].all():
         raise ModelError("job %#x step %d reads scratchpad words no step wrote"
                          % (attempt.hdr.job_tag, step.index))
-    attempt._read(step.index, limb, start, n)
+    attempt._read(step.index, limb, start, n, spec.UNIT_VMU,
+                  lambda word: (READ_CHECK << 56 | (word - start) // 128, (1 << 64) - 1))
     return attempt.region[start:start + n].copy()
 
 

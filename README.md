@@ -348,8 +348,16 @@ with its reason.
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule. The Murphi model of
   the store pipeline still describes one STORE step at a time.
-* The top-level cases do not check the DETAIL fields of completion and
-  fault records, SEED_ADDR wrap-around, a WDOG_DEFAULT that expires, the
-  fault-record overflow count, or the same-cycle rules of the register
-  map (a set against a write-one-to-clear, CR_HEAD against a record
-  acknowledge, a seed-table clear of VALID against a MOD_CFG write).
+* A double error in a BCU_EXT source read in the scaling pass is reported
+  with term 0 in DETAIL bits 21:16, where the Interface Datasheet (section
+  Basis conversion) gives the source index, which is also the LIMB of the
+  record (known failure detail:bcu_ext_spad_ded). LIMB is right.
+* The DETAIL of an NTT scratchpad read error is compared without its beat,
+  whose read order the datasheet leaves open, and forced residue errors are
+  compared without the pass, row, term or chunk that the force happens to
+  hit. MOD_DED of the store engine and of a key stream, and the term of a
+  BCU_RESCALE read, are not produced by any top-level case.
+* The top-level cases do not check SEED_ADDR wrap-around, a WDOG_DEFAULT
+  that expires, the fault-record overflow count, or the same-cycle rules of
+  the register map (a set against a write-one-to-clear, CR_HEAD against a
+  record acknowledge, a seed-table clear of VALID against a MOD_CFG write).
