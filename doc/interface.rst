@@ -1467,8 +1467,8 @@ limb, or the source limb j for an error in the scaling pass. For BCU_EXT and
 BCU_LINCOMB the term of a read is the source limb j whose word, or scaled
 word, was read, also in the scaling pass. The term of a BCU_RESCALE read is
 not specified. The chunk is the word index within the limb read divided by
-64. A source read by every result limb (BCU_LINCOMB) reports its first
-reader, result limb 0.
+64. A double error in a BCU_LINCOMB source is reported for result limb 0,
+its first reader.
 
 .. list-table:: Basis conversion event detail
    :header-rows: 1
