@@ -159,8 +159,10 @@ only the logic that it maps, so a net into the pins of many macros or black
 boxes leaves synthesis with a small driver, and such drivers are first
 resized against the library's slew and capacitance limits (``repair_design``).
 No buffer can be inserted before placement, and nets have no wire load. The
-clock is ideal, so hold is not reported. Resets are not yet buffered, so
-recovery and removal checks are off and data pins only are timed.
+clock is ideal, so the worst hold slack that the timing gives is for reading
+only, because hold is repaired at clock tree synthesis. Resets are not yet
+buffered, so recovery and removal checks are off and data pins only are
+timed.
 
 Memories
 ========
@@ -393,8 +395,9 @@ alone, which gave the same ``vz_bcu_mac`` figures as the first. The rows of
 the load and store engines and the integrity unit come from a third run of
 those units alone, one at a time, after the change to the load engine's
 write client described below, and with the store engine taking up to
-sixteen STORE steps. The automorphism row comes from a fourth run of that
-unit alone, after the second change to its result buffer described below.
+sixteen STORE steps. The automorphism row comes from a fifth run of that
+unit alone, after its result buffer's head pointer was copied per bank
+group as described below.
 The other rows come from the first run. The scratchpad row was measured on
 the present arbitration.
 
@@ -523,14 +526,14 @@ the present arbitration.
      - ``u_vmu.in_valid_q$_DFF_PN0_/QN`` to ``u_vmu.gen_lane[0].u_lane/in_valid_i``
    * - aut
      - 1
-     - 464,605
-     - 54,992
+     - 464,257
+     - 55,000
      - 109
      - 160,448
-     - 68,865
-     - 0
-     - +1,149
-     - ``u_aut.u_obuf.head_ptr_q$_DFFE_PN0P_/QN`` to ``u_spad/wr_req_i[16391]``
+     - 68,807
+     - +183
+     - +1,221
+     - ``u_spad/rd_rsp_o[11715]`` to ``u_aut.u_sum.gen_tree[0].sum0_q[880]$_DFFE_PP_/D``
    * - bcu
      - 1
      - 109,282
@@ -553,18 +556,18 @@ the present arbitration.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,348,686
-     - 920,286
+     - 14,348,338
+     - 920,294
      - 564
      - 2,199,360
-     - 1,887,769
-     - 0
+     - 1,887,711
+     - +183
      - +1,013
      -
 
 Every unit and repeated block meets 360 MHz at both corners before
-placement. The automorphism unit meets it at the slow corner with no
-margin (0 ps), and the design totals carry that slack.
+placement. The automorphism unit has the least margin at the slow corner
+(+183 ps), and the design totals carry that slack.
 
 The paths that missed in the first run and their state are listed below.
 
@@ -589,7 +592,8 @@ The paths that missed in the first run and their state are listed below.
        read pointer; the net has 117 loads and is timed unbuffered
        (1,763 ps on one NOR2 cell)
      - restructured in the RTL twice (see below), -2,002 ps in the third
-       run on the RAM read enable, 0 ps in the fourth run
+       run on the RAM read enable, 0 ps in the fourth run and +183 ps in
+       the fifth
 
 The load engine's write client now forms, for every port and every class
 (eight bank groups and the descriptor port), the oldest buffered beat of
@@ -687,6 +691,56 @@ of an inverter and 33 buffers and maps the path to the clock period, so
 its slack is exactly zero and leaves nothing for wires. The unit holds
 1,241 cells and 44 flip-flops more than in the third run.
 
+The head pointer is now copied once per scratchpad bank group. Each of the
+eight copies selects the words and residues of its 16 banks and a row of
+its own for them, so no register steers more than 639 head bits and no row
+bit drives more than 16 banks. Each copy steps on the pop from its own
+value, which keeps Yosys from merging the copies, and the buffer asserts
+that they agree with the pointer. The pointer itself still selects the
+context, the valid bit and the row of the write check. The order of the
+rows, the slot and RAM occupancy and the cycles in which rows leave are
+unchanged, and ``make test-aut`` logs the same events in the same cycles as
+before the change.
+
+In the fifth run the unit meets 360 MHz in setup at both corners with
+margin, and its worst path no longer touches the result buffer. That path
+starts at the scratchpad's read response and ends in the first stage of
+the read sum tree (``u_sum``). The unit holds 348 cells fewer and 8
+flip-flops more than in the fourth run. The figures of the run are listed
+below.
+
+.. list-table:: Automorphism unit, fifth run (``make synth-unit UNIT=aut``)
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - WC
+     - BC
+   * - Worst setup slack
+     - +183 ps
+     - +1,221 ps
+   * - Worst setup path
+     - ``u_spad/rd_rsp_o[11715]`` to
+       ``u_aut.u_sum.gen_tree[0].sum0_q[880]``
+     - ``u_spad/rd_rsp_o[11971]`` to
+       ``u_aut.u_sum.gen_tree[0].sum0_q[950]``
+   * - Worst hold slack (ideal clock)
+     - +27 ps
+     - -22 ps
+   * - Worst hold path
+     - ``u_aut.tag_d[2][93]`` to the write data of a macro of RAM group 7
+       of the result buffer
+     - the same
+
+A timing query on the netlist of that run gives +593 ps at the slow
+corner and +1,418 ps at the fast corner from a head pointer copy into the
+scratchpad write request, and +1,845 ps and +2,019 ps from the pointer
+itself. ABC buffers each copy's select as a chain in which every buffer
+drives ten loads, an inverter and 27 buffers deep on the worst of these
+paths, and the last gate drives the row bit of 16 banks. The negative hold
+slack at the fast corner is at a macro's write data pin with an ideal
+clock, and is left to hold repair at clock tree synthesis.
+
 Each run's Yosys wall time and peak memory are listed below. The runs of
 the first ``make synth`` added up to 184 minutes, two or three at a time
 beside test builds on a machine whose load average stayed between 10 and
@@ -696,7 +750,9 @@ average between 7 and 29. The load engine's synthesis step after
 elaboration took 102 minutes at 62% of one core, and its whole
 ``make synth-unit`` took 106 minutes, below the two-hour cap. The fourth
 run, of the automorphism unit alone, had the load average between 19 and
-31, and its whole ``make synth-unit`` took 42 minutes.
+31, and its whole ``make synth-unit`` took 42 minutes. The fifth run, also
+of that unit alone, had the load average between 8 and 14, and its whole
+``make synth-unit`` took 18 minutes.
 
 .. list-table:: Run time and memory of each run (``make synth``)
    :header-rows: 1
@@ -727,8 +783,9 @@ run, of the automorphism unit alone, had the load average between 19 and
      - 8.4 min
      - 3.1 GiB
    * - aut
-     - 14.2 min, 11.5 min in the third run, 35.7 min in the fourth run
-     - 3.1 GiB
+     - 14.2 min, 11.5 min in the third run, 35.7 min in the fourth run,
+       14.8 min in the fifth run
+     - 3.1 GiB, 3.2 GiB in the fifth run
    * - integrity
      - 5.8 min, 5.9 min in the third run
      - 3.1 GiB
@@ -1317,8 +1374,6 @@ The following were not run, and no figure above depends on them.
 * A second run of the command processor,
   scratchpad, NTT and vector units and of the blocks whose rows come from
   the first run.
-* Timing of the automorphism unit with the head select of its result
-  buffer replicated.
 * Layout of the whole of ``vz_top``, which does not fit the machine's
   memory.
 * Layout of the vector lane, the conversion lane, the integrity unit and
@@ -1326,7 +1381,8 @@ The following were not run, and no figure above depends on them.
   ``integrity`` and ``cmd``), and a
   second attempt at the automorphism slice.
 * Timing with wire parasitics or propagated clocks for any unit, and hold
-  timing of the units.
+  timing of the units other than the ideal-clock figures of the
+  automorphism unit's fifth run.
 * Simulation with delays, the fault cases of the NTT and vector unit
   testbenches on a netlist, and equivalence checking of a netlist against
   the RTL.

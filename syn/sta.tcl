@@ -5,8 +5,9 @@
 # Runs in OpenROAD on the Yosys netlist, before placement. Yosys buffers
 # only the logic it maps, so nets into macros and black boxes are first
 # repaired for the library's slew and capacitance limits, by buffering and
-# sizing alone. Nets have no wire load and the clock is ideal, so only setup
-# is reported. Resets are not yet buffered, so recovery and removal checks
+# sizing alone. Nets have no wire load and the clock is ideal, so the hold
+# slack is for reading only, because hold is repaired at clock tree
+# synthesis. Resets are not yet buffered, so recovery and removal checks
 # are left out and data pins only are timed.
 
 set top     $::env(DESIGN_NAME)
@@ -52,8 +53,8 @@ repair_design
 
 set report [open $out w]
 
-proc vz_worst { corner args } {
-  set ends [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+proc vz_worst { corner delay args } {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
               -sort_by_slack {*}$args]
   if { [llength $ends] == 0 } {
     return [list "" "" ""]
@@ -66,16 +67,20 @@ proc vz_worst { corner args } {
 
 set inputs [all_inputs -no_clocks]
 foreach corner $::env(CORNERS) {
-  lassign [vz_worst $corner] slack start end
+  lassign [vz_worst $corner max] slack start end
   puts $report "$corner setup_slack $slack"
   puts $report "$corner start $start"
   puts $report "$corner end $end"
   set tns [format %.0f [total_negative_slack -corner $corner -max]]
   puts $report "$corner tns $tns"
-  lassign [vz_worst $corner -from $inputs] slack
+  lassign [vz_worst $corner max -from $inputs] slack
   puts $report "$corner input_slack $slack"
-  lassign [vz_worst $corner -to [all_outputs]] slack
+  lassign [vz_worst $corner max -to [all_outputs]] slack
   puts $report "$corner output_slack $slack"
+  lassign [vz_worst $corner min] slack start end
+  puts $report "$corner hold_slack $slack"
+  puts $report "$corner hold_start $start"
+  puts $report "$corner hold_end $end"
 }
 close $report
 
@@ -114,4 +119,6 @@ dict for {name figures} $groups {
 foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -group_path_count 10 -endpoint_path_count 1 \
     -fields {fanout cap slew} -digits 0 > $::env(REPORTS_DIR)/sta_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits 0 > $::env(REPORTS_DIR)/sta_${corner}_hold.rpt
 }

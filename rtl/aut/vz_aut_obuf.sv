@@ -114,7 +114,6 @@ module vz_aut_obuf
   // a row moves in only while a slot is free before this cycle's pop
   assign out_take = out_valid_q && !(&slot_valid_q);
 
-  assign head = slot_q[head_ptr_q];
   assign head_valid = slot_valid_q[head_ptr_q];
   assign head_drop = ctx_dead_i[head.ctx];
   assign pop = head_valid && (head_drop || spad_wr_gnt_i);
@@ -147,6 +146,53 @@ module vz_aut_obuf
       end
     end
   end
+
+  // ===========================================================================
+  // Head select per bank group
+  // ===========================================================================
+
+  // Each bank group selects its words, residues and row with its own copy
+  // of the head pointer, so that no register steers more than 639 head bits
+  // and no row bit drives more than one group of banks. The copies step
+  // from their own values, so that synthesis cannot merge them.
+  localparam int unsigned HeadCopies = SpadGroups;
+  localparam int unsigned CopyBanks = Lanes / HeadCopies;
+
+  if (Lanes % HeadCopies != 0) begin : gen_copy_check
+    $error("vz_aut_obuf: the banks do not split into the head copies");
+  end
+
+  logic [HeadCopies-1:0]                head_copy_q;
+  logic [HeadCopies-1:0][SpadRowW-1:0]  copy_row;
+  logic [     Lanes-1:0][SpadRowW-1:0]  bank_row;
+  logic [     Lanes-1:0][   WordW-1:0]  head_data;
+  logic [     Lanes-1:0][    ResW-1:0]  head_res;
+
+  for (genvar c = 0; c < HeadCopies; c++) begin : gen_head_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_copy_q[c] <= 1'b0;
+      end else if (pop) begin
+        head_copy_q[c] <= !head_copy_q[c];
+      end
+    end
+
+    assign copy_row[c] = slot_q[head_copy_q[c]].row;
+
+    for (genvar b = c * CopyBanks; b < (c + 1) * CopyBanks; b++) begin : gen_bank
+      assign head_data[b] = slot_q[head_copy_q[c]].data[b];
+      assign head_res[b]  = slot_q[head_copy_q[c]].res[b];
+      assign bank_row[b]  = copy_row[c];
+    end
+  end
+
+  // the control fields stay on the pointer itself
+  assign head = '{
+      ctx: slot_q[head_ptr_q].ctx,
+      row: slot_q[head_ptr_q].row,
+      data: head_data,
+      res: head_res
+    };
 
   // ===========================================================================
   // Read one cycle ahead
@@ -205,18 +251,17 @@ module vz_aut_obuf
   // Write request
   // ===========================================================================
 
-  // every bank writes the same row
   assign spad_wr_req_o = '{
       valid: head_valid && !head_drop,
       en: '1,
-      row: {NumBanks{head.row}},
-      data: head.data
+      row: bank_row,
+      data: head_data
     };
 
   assign pop_o = pop;
   assign pop_ctx_o = head.ctx;
   assign wr_valid_o = pop && !head_drop;
-  assign wr_data_o = head.data;
+  assign wr_data_o = head_data;
 
   // ===========================================================================
   // Write check
@@ -267,6 +312,9 @@ module vz_aut_obuf
   a_copies_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (group_rd_q == {Groups{ram_rd_q}}) && (group_ptr_q == {Groups{group_ptr_q[0]}}));
+
+  a_head_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_copy_q == {HeadCopies{head_ptr_q}});
 
   a_slot_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

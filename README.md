@@ -185,8 +185,8 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC 0 ps (automorphism unit, from its result buffer's head select into the scratchpad write request); load engine +393 ps after its write client change and store engine +585 ps with up to sixteen STORE steps, both measured before their transfer clients took the longest-waiting beat of each group; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,348,686 cells, 920,286 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree, and +593 ps from its result buffer's head select into the scratchpad write request after the head pointer was copied per bank group); load engine +393 ps after its write client change and store engine +585 ps with up to sixteen STORE steps, both measured before their transfer clients took the longest-waiting beat of each group; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,348,338 cells, 920,294 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps, 0 DRC; automorphism slice stopped in detailed routing (2,212 violations after the first pass); the others not run | `make pnr BLOCK=b` (bfly, autnet, vlane, blane, integrity, cmd) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
@@ -195,7 +195,7 @@ Each figure below names the make target that measured it.
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model | | `make test-top` (CI): 164 cases, 164 passed, no known failures (`.ci/run` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors; M83, M84 and the rows M138 to M141 of the automorphism result buffer's read one cycle ahead were run against `test-aut`, 5 killed, M141 a listed survivor | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors; M83, M84 and the rows M138 to M141 of the automorphism result buffer's read one cycle ahead were run against `test-aut`, 5 killed, M141 a listed survivor, and again after the buffer's head pointer was copied per bank group, with the same verdicts; the rows M150 to M153 of those copies were run against `test-aut`, all 4 killed | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
@@ -310,15 +310,15 @@ with its reason.
   measured on the present tree. The store fence point at the issue stage
   (`c_store_fence_held`) is listed as a known miss, because the step
   records hold a fenced job's steps before they reach it.
-* The automorphism unit meets 360 MHz before placement with no margin at
-  the slow corner (0 ps, `make synth-unit UNIT=aut`, Physical Design
-  Datasheet, section Unit Synthesis and Timing). Its worst paths run from
-  the head pointer of its result buffer, which selects the 5,008-bit head
-  between two slots, into the scratchpad write request, and the mapping
-  sizes them to the clock period exactly, so they leave nothing for wires
-  in layout. The RAM read enable that missed by -2,002 ps in the previous
-  run is now decided a cycle ahead and registered once per group of at
-  most 14 macros. The load engine, which missed by -1,313 ps before its
+* The automorphism unit meets 360 MHz before placement with +183 ps at the
+  slow corner (`make synth-unit UNIT=aut`, Physical Design Datasheet,
+  section Unit Synthesis and Timing), on a path from the scratchpad's read
+  response into the first stage of its read sum tree. Its result buffer's
+  head select, which had no margin before, has +593 ps with the head
+  pointer copied once per bank group. ABC buffers each copy's select as a
+  chain 27 buffers deep, and the unit has not been laid out to see how
+  much of that margin wires leave. The load engine, which missed by
+  -1,313 ps before its
   write client's beat choice was rebuilt from per-port class heads, now
   meets it with +393 ps, and the store engine with up to sixteen STORE
   steps meets it with +585 ps. Both were synthesized before the write
