@@ -54,7 +54,7 @@ list of the README.
        128 beyond the landed count, so bursts that memory returns out of
        order do not hold back the key ring.
      - ``make perf-keyswitch`` (vmu:perf_d1 to perf_d3: the read ports are
-       busy 87.4%, 100.0% and 99.5% of the key inner product with one, two
+       busy 85.1%, 95.4% and 95.8% of the key inner product with one, two
        and three digits at 200-cycle latency, target 85%)
    * - DR-4
      - high
@@ -234,7 +234,7 @@ through it, and each finding below was fixed in the architecture.
        oldest beats accepts about 75% of R beats.
      - The same choice among all buffered beats, and VMU result rows
        written in halves of 64 banks.
-     - ``make perf-keyswitch`` (vmu:perf_d1, the read ports busy 87.4% of
+     - ``make perf-keyswitch`` (vmu:perf_d1, the read ports busy 85.1% of
        the key inner product with one digit, target 85%)
    * - DR-16
      - high
@@ -311,15 +311,18 @@ part in the change worked cases through it.
      - A key-stream window of 64 bursts per port fills the tracker pool, so
        other jobs' reads wait about 1,024 cycles and an abort drains 4,096
        beats.
-     - Window of 24 bursts per port with trackers reserved for descriptor
-       and constant bursts.
+     - Window of 24 bursts per port, and of 8 on a port that another
+       stream uses, with trackers reserved for descriptor and constant
+       bursts.
      - ``make test-top-full`` (vmu:key_abort_full, an abort with every
        port's window full and its retry; vmu:key_beside_latency, a
-       descriptor fetch and another job's LOAD during a key stream, whose
-       worst LOAD burst of 1,557 cycles misses the case's 1,024-cycle bound
-       and is a known failure; vmu:const_port3_full, a constant block beside
-       a LOAD with port 3's trackers full), ``make formal`` (key_window: no
-       burst past releases plus the ring, at most 24 bursts per port)
+       descriptor fetch and another job's LOAD during a key stream, worst
+       LOAD burst 824 cycles against the case's 1,024-cycle bound;
+       vmu:const_port3_full, a constant block beside a LOAD with port 3's
+       trackers full), ``make test-load`` (key_beside_load: at most 8 key
+       bursts on a port beside a LOAD burst, the full window again after
+       it), ``make formal`` (key_window: no burst past releases plus the
+       ring, at most 24 bursts per port)
    * - DR-20
      - medium
      - With several STORE steps, an aborted attempt's late write and the

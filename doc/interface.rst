@@ -1230,11 +1230,22 @@ ports. A larger window would only queue other streams' bursts behind key
 bursts in memory and lengthen the drain of an abort, which is therefore at
 most 96 bursts. Key trailers count towards the window of their port.
 
+A read port that another stream uses holds at most 8 bursts of the key
+stream, counted in the same way. A LOAD, constant block or descriptor fetch
+uses a port while it offers a burst that the port may take, and while one of
+its bursts is on the port, from the choice of the port to the release of its
+tracker. The limit of 8 applies from the cycle after the port is first used,
+and the key stream may fill the port to 24 again from the cycle after the
+last use ends. Key bursts already on the port are not withdrawn. Memory may
+return the due bursts of a port in any order, so without this limit a burst
+of another stream would wait behind most of a full key window.
+
 The landing slots are sized for memory that returns the due bursts of a port
 in any order. With the window full on every port, such memory lets the
 issued count run 128 or more bursts ahead of the landed count in more than
-90% of the cycles of the key inner product at a fixed 200-cycle latency, and
-the 256 slots are all taken in 16% to 34% of them.
+90% of the cycles of the key inner product (``make perf-keyswitch``). The 256
+slots are all taken in 14% to 16% of those cycles at a fixed 200-cycle
+latency, and in 27% to 36% at latencies drawn up to 200 cycles.
 
 Key switch of 24 limbs at 2^16
 ------------------------------

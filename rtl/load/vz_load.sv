@@ -114,6 +114,7 @@ module vz_load
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [NumErrCtx-1:0][3:0]       trk_dec;
   logic       [AxiPorts-1:0][1:0]        key_free;
+  logic       [AxiPorts-1:0]             key_share;
   logic       [NumCtx-1:0]               limb_quiet;
   logic       [NumEntries-1:0]           entry_ready;
   logic       [NumEntries-1:0]           entry_passed;
@@ -249,6 +250,7 @@ module vz_load
     .balloc_o     (balloc),
     .trk_dec_o    (trk_dec),
     .key_free_o   (key_free),
+    .key_share_o  (key_share),
     .gen_err_o    (gen_err),
     .port_err_o   (port_err),
     .side_o       (side),
@@ -527,6 +529,7 @@ module vz_load
     .breq_ports_o    (breq_ports[KeyStream]),
     .bsel_i          (bsel[KeyStream]),
     .bsel_port_i     (bsel_port),
+    .port_share_i    (key_share),
     .trk_inc_i       (balloc[KeyStream]),
     .trk_dec_i       (trk_dec[KeyStream]),
     .port_free_i     (key_free),

@@ -42,6 +42,7 @@ module vz_load_key
   output logic [AxiPorts-1:0]                   breq_ports_o,
   input  logic                                  bsel_i,
   input  logic [$clog2(AxiPorts)-1:0]           bsel_port_i,
+  input  logic [AxiPorts-1:0]                   port_share_i,
 
   // trackers
   input  logic                                  trk_inc_i,
@@ -196,6 +197,7 @@ module vz_load_key
   logic [KeyPtrW-1:0]   released_q;
   logic [KeyPtrW-1:0]   limit_q;
   logic [AxiPorts-1:0][KeyPortCntW-1:0] port_cnt_q;
+  logic [AxiPorts-1:0][KeyPortCntW-1:0] port_win;
   logic [AxiPorts-1:0]  port_ok;
   logic [KeyPtrW-1:0]   landed_q;
   logic                 at_trailer;
@@ -208,6 +210,8 @@ module vz_load_key
   // bursts between selection and last beat. The landed count bounds the
   // stream only through the landing slots, because memory returns due bursts
   // in any order and a port must not wait for another port's late burst.
+  // While another stream uses a port the share drops to KeyShareWin, so that
+  // the bursts of that stream wait in memory behind fewer key bursts.
   logic slot_free;
 
   assign at_trailer = (cur_burst_q == limb_bursts_q);
@@ -217,7 +221,8 @@ module vz_load_key
   assign issue_data = bsel_i && !at_trailer;
 
   for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_ok
-    assign port_ok[p] = (port_cnt_q[p] < KeyPortCntW'(KeyPortWin));
+    assign port_win[p] = port_share_i[p] ? KeyPortCntW'(KeyShareWin) : KeyPortCntW'(KeyPortWin);
+    assign port_ok[p]  = (port_cnt_q[p] < port_win[p]);
   end
 
   assign breq_valid_o = active && (cur_limb_q < req_q.limbs) && (cur_limb_q < open_ptr_q) &&
@@ -626,6 +631,9 @@ module vz_load_key
 
   a_port_ok: assert property (@(posedge clk_i) disable iff (!rst_ni)
     bsel_i |-> port_ok[bsel_port_i]);
+
+  a_port_shared: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bsel_i && port_share_i[bsel_port_i] |-> port_cnt_q[bsel_port_i] < KeyPortCntW'(KeyShareWin));
 
   for (genvar p = 0; p < AxiPorts; p++) begin : gen_port_cnt_asserts
     a_port_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -69,11 +69,12 @@ package vz_load_pkg;
   localparam int unsigned ArqDepth    = 4;
   localparam int unsigned ArqCntW     = $clog2(ArqDepth + 1);
 
-  // key stream: landing slots, bursts per port from selection to last beat,
-  // key limbs open at once
+  // key stream: landing slots, bursts per port from selection to last beat
+  // (alone on the port, and beside another stream), key limbs open at once
   localparam int unsigned KeySlots    = 256;
   localparam int unsigned KeySlotW    = 8;
   localparam int unsigned KeyPortWin  = 24;
+  localparam int unsigned KeyShareWin = 8;
   localparam int unsigned KeyPortCntW = 5;
   localparam int unsigned KeyLimbWin  = 4;
   localparam int unsigned KeyLimbW    = 2;

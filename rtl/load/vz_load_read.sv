@@ -24,6 +24,7 @@ module vz_load_read
   // tracker releases
   output logic          [NumErrCtx-1:0][3:0]                  trk_dec_o,
   output logic          [AxiPorts-1:0][1:0]                   key_free_o,
+  output logic          [AxiPorts-1:0]                        key_share_o,
 
   // beats, checks and sums
   output load_err_t                                           gen_err_o,
@@ -61,10 +62,7 @@ module vz_load_read
   load_trk_t                               port_trk;
   logic       [BeatAddrW-1:0]              port_addr;
   logic                                    port_single;
-  // only the key stream counts lost bursts per port
-  /* verilator lint_off UNUSEDSIGNAL */
   logic       [NumStreams-1:0]             blost;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic       [$clog2(AxiPorts)-1:0]       blost_port;
   logic       [AxiPorts-1:0]               skip_free;
   logic       [AxiPorts-1:0][StreamW-1:0]  skip_stream;
@@ -171,6 +169,52 @@ module vz_load_read
   assign key_free_o = key_free;
 
   // ===========================================================================
+  // Ports shared with the key stream
+  // ===========================================================================
+
+  // A port is shared while a burst of another stream is on it, from selection
+  // to the release of its tracker, or while another stream offers a burst
+  // that the port may take.
+  localparam logic [NumStreams-1:0] KeyMask = NumStreams'(1) << KeyStream;
+
+  logic [AxiPorts-1:0][TrkFreeW-1:0] other_cnt_q;
+  logic [AxiPorts-1:0][TrkFreeW-1:0] other_cnt_d;
+  logic [AxiPorts-1:0]               other_sel;
+  logic [AxiPorts-1:0][1:0]          other_free;
+  logic [AxiPorts-1:0]               other_wait;
+  logic [AxiPorts-1:0]               share_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < AxiPorts; p++) begin
+      other_sel[p]  = ((bsel_o & ~KeyMask) != '0) && (bsel_port_o == $clog2(AxiPorts)'(p));
+      other_free[p] = 2'(skip_free[p] && (skip_stream[p] != StreamW'(KeyStream))) +
+                      2'(last_free[p] && (last_stream[p] != StreamW'(KeyStream))) +
+                      2'(((blost & ~KeyMask) != '0) && (blost_port == $clog2(AxiPorts)'(p)));
+      other_cnt_d[p] = other_cnt_q[p] + TrkFreeW'(other_sel[p]) - TrkFreeW'(other_free[p]);
+      other_wait[p]  = 1'b0;
+      for (int unsigned s = 0; s < NumStreams; s++) begin
+        if ((s != KeyStream) && breq_valid_i[s] && breq_ports_i[s][p]) begin
+          other_wait[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_cnt_q <= '0;
+      share_q     <= '0;
+    end else begin
+      for (int unsigned p = 0; p < AxiPorts; p++) begin
+        other_cnt_q[p] <= other_cnt_d[p];
+        share_q[p]     <= (other_cnt_d[p] != '0) || other_wait[p];
+      end
+    end
+  end
+
+  assign key_share_o = share_q;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -181,6 +225,18 @@ module vz_load_read
 
   a_ready_low_in_reset: assert property (@(posedge clk_i)
     !rst_ni |-> (r_ready_o == '0) && (ar_valid_o == '0));
+
+  for (genvar p = 0; p < AxiPorts; p++) begin : gen_share_asserts
+    a_other_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      {1'b0, other_cnt_q[p]} + (TrkFreeW + 1)'(other_sel[p]) >= (TrkFreeW + 1)'(other_free[p]));
+
+    // every other burst on the port holds a tracker or a pipeline stage
+    a_other_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(other_cnt_q[p]) <= NumTrk - 32'(port_trk_free[p]) + 3);
+
+    a_share_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (other_cnt_q[p] != '0) |-> key_share_o[p]);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

@@ -16,6 +16,9 @@ module tb_vz_load;
   localparam int unsigned     AbortBound     = 64;
   localparam int unsigned     NumPrimes      = 12;
   localparam longint unsigned DescWindow     = 64'h0F00_0000_0000;
+  // key bursts per read port, alone and beside a burst of another stream
+  localparam int unsigned     KeyAloneBursts = 24;
+  localparam int unsigned     KeyShareBursts = 8;
 
   // moduli, index m uses Primes[m mod NumPrimes]
   localparam longint unsigned Primes [NumPrimes] = '{
@@ -604,6 +607,8 @@ module tb_vz_load;
     int unsigned       len;
     int unsigned       next;
     longint unsigned   ready_at;
+    longint unsigned   ar_at;
+    bit                key;
   } rd_burst_t;
 
   int unsigned     ar_ready_pct;
@@ -622,6 +627,14 @@ module tb_vz_load;
   longint unsigned ar_log_cycle [$];
   // R beats handed over with an error response
   longint unsigned err_beats;
+  // key burst addresses, key ARs beside another stream's burst, the most key
+  // bursts on a port with no other burst, and other bursts' AR to last beat
+  bit              key_addr [longint unsigned];
+  longint unsigned key_shared_ars;
+  int unsigned     key_alone_peak;
+  longint unsigned other_bursts;
+  longint unsigned other_lat_sum;
+  longint unsigned other_lat_max;
 
   function automatic int job_of(input longint unsigned addr);
     if (addr >= DescWindow) return -1;
@@ -704,6 +717,13 @@ module tb_vz_load;
           if (r[p].resp != AxiRespOkay) err_beats++;
           outst[p][cur[p]].next++;
           if (outst[p][cur[p]].next > outst[p][cur[p]].len) begin
+            if (!outst[p][cur[p]].key) begin
+              longint unsigned lat;
+              lat = cycle - outst[p][cur[p]].ar_at;
+              other_bursts++;
+              other_lat_sum += lat;
+              if (lat > other_lat_max) other_lat_max = lat;
+            end
             outst[p].delete(cur[p]);
           end
           cur[p] = -1;
@@ -717,7 +737,32 @@ module tb_vz_load;
           nb.len      = int'(ar[p].len);
           nb.next     = 0;
           nb.ready_at = cycle + $urandom_range(lat_max, lat_min);
+          nb.ar_at    = cycle;
+          nb.key      = key_addr.exists(nb.addr);
           outst[p].push_back(nb);
+
+          // Key bursts counted from AR to last beat. The port took the other
+          // stream's AR first, so it was shared when this key burst was chosen.
+          if (nb.key) begin
+            int unsigned keys;
+            bit          other;
+            keys  = 0;
+            other = 1'b0;
+            foreach (outst[p][i]) begin
+              if (outst[p][i].key) keys++;
+              else other = 1'b1;
+            end
+            check(keys <= KeyAloneBursts,
+                  $sformatf("%0d key bursts on port %0d, at most %0d", keys, p, KeyAloneBursts));
+            if (other) begin
+              key_shared_ars++;
+              check(keys <= KeyShareBursts,
+                    $sformatf("%0d key bursts on port %0d beside another stream, at most %0d",
+                              keys, p, KeyShareBursts));
+            end else if (keys > key_alone_peak) begin
+              key_alone_peak = keys;
+            end
+          end
         end
         ar_ready[p] <= ($urandom_range(99, 0) < ar_ready_pct);
 
@@ -1000,9 +1045,11 @@ module tb_vz_load;
       for (int unsigned b = 0; b < k.bpl; b++) begin
         side_len[k.limb_addr(i) + 1024 * b]   = 15;
         side_reads[k.limb_addr(i) + 1024 * b] = 0;
+        key_addr[k.limb_addr(i) + 1024 * b]   = 1'b1;
       end
       side_len[k.trl_addr(i)]   = 0;
       side_reads[k.trl_addr(i)] = 0;
+      key_addr[k.trl_addr(i)]   = 1'b1;
     end
   endtask
 
@@ -2183,6 +2230,70 @@ module tb_vz_load;
     r_in_order = 1'b0;
   endtask
 
+  // A port that another stream offers a burst for, or is given a burst on,
+  // is shared with the key stream from the next cycle.
+  logic [AxiPorts-1:0] other_use_q;
+  int unsigned         share_misses;
+
+  always @(posedge clk) begin
+    logic [AxiPorts-1:0] use_now;
+    if (!rst_n) begin
+      other_use_q = '0;
+    end else begin
+      for (int p = 0; p < AxiPorts; p++) begin
+        if (other_use_q[p] && !dut.key_share[p]) share_misses++;
+      end
+      use_now = '0;
+      for (int s = 0; s < vz_load_pkg::NumStreams; s++) begin
+        if (s != vz_load_pkg::KeyStream) begin
+          if (dut.breq_valid[s]) use_now |= dut.breq_ports[s];
+          if (dut.bsel[s]) use_now[dut.bsel_port] = 1'b1;
+        end
+      end
+      other_use_q = use_now;
+    end
+  end
+
+  // Another job's LOAD joins a key stream at a fixed 200-cycle latency, with
+  // the due bursts of a port returned in random order. The key stream keeps
+  // at most KeyShareBursts on a port beside the LOAD and its whole window
+  // once the LOAD is done.
+  task automatic t_key_beside_load;
+    KeyCase  k;
+    LoadCase l;
+    k = new("key beside a load", 12, 13, 6, 2, 16, 6, 2, 4);
+    l = new("load beside a key stream", 17, 12, 4, 0, 4);
+    build_key(k);
+    build_case(l);
+    traffic(100, 100, 100, 200, 200);
+    wait_cycles(300);
+    key_shared_ars = 0;
+    other_bursts   = 0;
+    other_lat_sum  = 0;
+    other_lat_max  = 0;
+    fork
+      key_run(k, 60000);
+      begin
+        while (k.landed < 64) @(posedge clk);
+        send_case(l);
+        wait_done(l, 20000);
+        key_alone_peak = 0;
+      end
+    join
+    key_finish(k);
+    check(other_bursts != 0, "LOAD bursts read beside the key stream");
+    if (other_bursts != 0) begin
+      $display("measured: LOAD bursts beside a key stream, AR to last beat mean %0d, worst %0d cycles",
+               other_lat_sum / other_bursts, other_lat_max);
+    end
+    check(key_shared_ars != 0, "key bursts issued beside the LOAD");
+    check(key_alone_peak > KeyShareBursts,
+          $sformatf("key window back to its full size after the LOAD, %0d bursts on a port",
+                    key_alone_peak));
+    check(other_lat_max <= 1024, "LOAD bursts beside a key stream within 1,024 cycles");
+    traffic(70, 85, 75, 10, 120);
+  endtask
+
   // both consumers ask at once and are served one block at a time
   task automatic t_const_both;
     ConstCase v;
@@ -2294,6 +2405,7 @@ module tb_vz_load;
     key_rel       = '0;
     const_req     = '0;
     stray_const   = 0;
+    share_misses  = 0;
     abort_mask    = '0;
     for (int m = 0; m < NumModuli; m++) mod_ded[m] = 1'b0;
     for (int j = 0; j < NumJobs; j++) begin
@@ -2338,6 +2450,7 @@ module tb_vz_load;
     if (selected("key_abort")) t_key_abort();
     if (selected("key_reset")) t_key_reset();
     if (selected("key_throughput")) t_key_throughput();
+    if (selected("key_beside_load")) t_key_beside_load();
     if (selected("const_both")) t_const_both();
     if (selected("const_errors")) t_const_errors();
     end_tests();
@@ -2347,6 +2460,8 @@ module tb_vz_load;
                                       stray_const));
     check(order_bad == 0, $sformatf("%0d beats taken before an older beat of their group",
                                     order_bad));
+    check(share_misses == 0, $sformatf("%0d cycles with a port used by another stream and not shared",
+                                       share_misses));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "test failed");

@@ -133,8 +133,8 @@ measured-results table below, each with the target that produced it.
   extent, window and region checks on every burst, write fence on abort.
   The load engine has contexts reserved for key streams into a key ring and
   for constant blocks, each started by its consuming step. A key stream
-  keeps at most 24 bursts in flight on each read port, and constant bursts
-  take any port.
+  keeps at most 24 bursts in flight on each read port, and 8 on a port that
+  another stream uses. Constant bursts take any port.
 * 128-bank SECDED scratchpad with a region-relative skew. Compute units are
   granted first, whole requests in rotating priority; load and store beats
   take the bank groups left free, longest-waiting beat first in every group.
@@ -178,8 +178,8 @@ Each figure below names the make target that measured it.
 | The same beside another job's LOAD and STORE | at least 90% of 64 | 64.00 per cycle (100%), 393,245 cycles; load 178.7 and store 179.8 bytes per cycle; longest transfer beat wait 2 cycles | `make perf-ntt24` |
 | Transfer beats per yielded cycle beside thirteen automorphism steps with four other queues' LOAD and STORE jobs (aut:four_beside) | eight beats per yield | store reads 8.00 and load writes 7.97 per yielded cycle; 8.00 and 8.01 beats per yield, fewest 8 and 6; every job OK at the first attempt at the 1,484-cycle default budget | `make test-top` |
 | 2^13 NTT job beside another job's LOAD and STORE, and beside a STORE, against the same job alone | at least 90% | 95.8% and 99.7% | `make test-top-long` |
-| Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 84.8%, 94.0% and 96.7% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3, vmu:perf_d1 a known failure); 86.9%, 98.8% and 98.4% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases) | `make perf-keyswitch` |
-| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 246 cycles; LOAD bursts mean 421 to 658, worst 1,557 cycles (vmu:key_beside_latency, a known failure); 499 to 545 and worst 1,079 before the transfer clients took the longest-waiting beat first | vmu:key_beside_latency (`make test-top-full`) |
+| Read ports busy during the key inner product, 1, 2 and 3 digits, key window of 24 bursts per port and 8 on a port that another stream uses, 256 landing slots | at least 85% at a fixed 200-cycle read latency | 85.1%, 95.4% and 95.8% at a fixed 200-cycle latency (vmu:perf_d1 to vmu:perf_d3); 86.8%, 98.6% and 98.6% at latencies drawn up to 200 cycles with reordering across IDs (the `_rand` cases); 84.8%, 94.0%, 96.7% and 86.9%, 98.8%, 98.4% before the window of 8 | `make perf-keyswitch` |
+| Descriptor fetch and another job's LOAD during a key stream at a fixed 200-cycle read latency, AR to last beat | below 1,024 cycles | descriptor 246 cycles; LOAD bursts mean 423 to 454, worst 824 cycles (vmu:key_beside_latency); mean 421 to 658 and worst 1,557 before the key stream kept at most 8 bursts on a port that another stream uses | vmu:key_beside_latency (`make test-top-full`) |
 | Vector unit words per cycle, 2^16, no refused grants | 128 one-operand and constant forms, 64 two-operand forms | 128.00 (VMU_MULC), 64.00 (VMU_ADD, SUB, MUL), 64.00 products (VMU_MAC); VMU_MAC_KEY one key burst per 3 cycles | `make test-vmu` |
 | Automorphism rows written per cycle, 3 limbs at 2^16, pipeline fill included | one row per cycle | 0.991 (1,536 rows in 1,550 cycles) | `make test-aut` |
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
@@ -193,9 +193,9 @@ Each figure below names the make target that measured it.
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
-| Top-level cases against the reference model | | `make test-top` (CI): 164 cases, 164 passed, no known failures (`.ci/run` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
+| Top-level cases against the reference model | | `make test-top` (CI): 165 cases, 165 passed, no known failures (`make test-top JOBS=2 TB_PAR=1` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 5 passed | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors; M83, M84 and the rows M138 to M141 of the automorphism result buffer's read one cycle ahead were run against `test-aut`, 5 killed, M141 a listed survivor | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors; M83, M84 and the rows M138 to M141 of the automorphism result buffer's read one cycle ahead were run against `test-aut`, 5 killed, M141 a listed survivor; the rows M142 to M149 of the key window beside other streams were run one by one against `test-load`, 8 killed | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
@@ -221,37 +221,21 @@ with its reason.
   whose one-line change moves code between Verilator's output groups, so
   that the compiler cache serves few of their files (the scratchpad row
   M92 rebuilds for 2.5 minutes).
-* The key inner product with one digit misses its read-port target at a
-  fixed 200-cycle read latency by a little: 84.8% of the cycles against 85%
-  (`make perf-keyswitch`, known failure vmu:perf_d1), while two and three
-  digits reach 94.0% and 96.7%. With one digit the vector unit's two result
-  rows and sixteen landing beats per four cycles fill the scratchpad write
-  side, and R waits on a full skid buffer in 11.3% of the port cycles.
-  Writing result rows in halves into banks that the load leaves free is not
-  built. A trial in which the vector unit wrote result rows group by group
-  into the groups holding no load beat reached 84.99%, raised the skid-full
-  share to 13.8% and lengthened another job's worst LOAD burst beside the
-  key stream to 1,787 cycles, so it was not taken in. The case passed
-  (87.4%) with the earlier key window of 128 bursts,
-  64 on one port, which did not follow the architecture's 24 bursts per
-  port and let other jobs' reads wait behind up to 64 key bursts.
+* The key inner product with one digit meets its read-port target with
+  little margin, 85.1% of the cycles against 85% at a fixed 200-cycle read
+  latency (`make perf-keyswitch`, vmu:perf_d1). With one digit the vector
+  unit's two result rows and sixteen landing beats per four cycles fill the
+  scratchpad write side, and R waits on a full skid buffer in 11.1% of the
+  port cycles. Writing result rows in halves into banks that the load
+  leaves free is not built.
 * The landing slots were the limit of the key inner product. The stream
   counters of `make perf-keyswitch` show that memory, which returns the due
   bursts of a port in random order, lets the issued count run 128 or more
-  bursts ahead of the in-order landed count in 92% to 99% of the stream's
+  bursts ahead of the in-order landed count in 91% to 99% of the stream's
   cycles, so 128 slots stopped the whole stream and every port then refilled
   together. With 256 slots (the width of the tracker's burst field) they are
-  still all taken in 16% to 34% of the cycles, but a port then rarely runs
+  still all taken in 14% to 36% of the cycles, but a port then rarely runs
   dry.
-* Because the key stream now keeps its window of 24 bursts per port in
-  memory for most of the key inner product, another job's LOAD bursts wait
-  longer behind key bursts that the memory model picks at random. At a
-  fixed 200-cycle latency their mean from AR to last beat is 421 to 658
-  cycles, and bursts in three of the four limbs take 1,049 to 1,557 cycles
-  against the bound of 1,024 (known failure vmu:key_beside_latency). Before
-  the transfer clients took the longest-waiting beat of each group first the
-  worst was 1,079 cycles, and with 128 landing slots 904 cycles. Why the
-  beat order lengthens these waits has not been analysed.
 * Of the mutant rows added for the load engine's key, constant and burst
   logic, M105 to M116 were run against `test-load` on the design with 128
   landing slots. All are killed except M107 (reset value of the constant
