@@ -70,17 +70,24 @@ start on a 1 KiB boundary, so no burst crosses a 4 KiB boundary. Trailers and
 completion records are single-beat bursts (AxLEN 0). The AXI lock, cache,
 prot, qos, region and user signals are not driven and are taken as zero by
 the interconnect. Read data may return in any order across IDs and in order
-within one ID, as AXI4 requires. BREADY is high at all times outside reset. RREADY
-of a port is high outside reset except while that port's skid buffer of
-read beats is full, which lasts only as long as another client holds the
+within one ID, as AXI4 requires. BREADY is high at all times outside reset.
+RREADY of a port is high outside reset except while that port's skid buffer
+of read beats is full, which lasts only as long as another client holds the
 scratchpad write banks.
 
-APB is 32 bits wide with a 16-bit byte address. PSTRB is ignored (every write
-is a full word), and an address with PADDR[1:0] not zero is unmapped. The block answers every access with zero wait states
-(PREADY high in the access phase) once out of reset. An access to an
-unmapped address, a write to a read-only register or a refused write
-(section `Register map`_) completes with PSLVERR high and has no effect;
-reads of unmapped addresses return zero.
+A port issues an ID on AR again only after the last R beat of the burst that
+last used it, and on AW only after the B of that burst, so each port has at
+most 64 reads and 64 writes outstanding. The W beats of a burst can be
+presented before its AW is accepted. WSTRB is all ones, or zero on the beats
+that sections `Limb trailer`_ and `Abort, fence and retry`_ name.
+
+APB is 32 bits wide with a 16-bit byte address. PSTRB and PPROT are ignored,
+so every write is a full word and every access is taken whatever its
+protection type. An address with PADDR[1:0] not zero is unmapped. The block
+answers every access with zero wait states (PREADY high in the access phase)
+once out of reset. An access to an unmapped address, a write to a read-only
+register or a refused write (section `Register map`_) completes with PSLVERR
+high and has no effect, and a read of an unmapped address returns zero.
 
 Reset
 =====

@@ -14,6 +14,7 @@ TB_KNOWN  := dv/tests/cases/known_failures.txt
 TB_PAR    ?= $(JOBS)
 TB_SRCS   := $(TB_DIR)/vz_tb_pkg.sv \
              $(TB_DIR)/vz_tb_axi_mem.sv \
+             $(TB_DIR)/vz_tb_axi_check.sv \
              $(TB_DIR)/vz_tb_host.sv \
              $(TB_DIR)/tb_vz_top.sv
 TB_RTL    := $(RTL_F) $(wildcard rtl/*/*.sv rtl/*/*.f)

@@ -62,6 +62,15 @@ module tb_vz_top;
       .req_i (axi_req[p]),
       .rsp_o (axi_rsp[p])
     );
+
+    vz_tb_axi_check #(
+      .Port (p)
+    ) check (
+      .clk_i      (clk),
+      .in_reset_i (in_reset),
+      .req_i      (axi_req[p]),
+      .rsp_i      (axi_rsp[p])
+    );
   end
 
   vz_tb_host host (
@@ -639,15 +648,9 @@ module tb_vz_top;
   // Port invariants
   // ===========================================================================
 
-  // nothing is presented or accepted inside the internal reset
+  // APB and the interrupt are quiet inside the internal reset
   always @(posedge clk) begin
     if (powered && in_reset) begin
-      for (int p = 0; p < AxiPorts; p++) begin
-        if (axi_req[p].ar_valid || axi_req[p].aw_valid || axi_req[p].w_valid
-            || axi_req[p].r_ready || axi_req[p].b_ready) begin
-          fail($sformatf("port %0d drives a valid or ready inside reset", p));
-        end
-      end
       if (apb_rsp.pready) fail("PREADY high inside reset");
       if (irq) fail("irq_o high inside reset");
     end

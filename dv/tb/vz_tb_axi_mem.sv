@@ -343,29 +343,4 @@ module vz_tb_axi_mem
              Port, stat_reads, stat_ids.size(), stat_peak, stat_reordered, stat_writes);
   end
 
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-  ar_stable : assert property (@(posedge clk_i) disable iff (rst_i || !powered)
-    req_i.ar_valid && !rsp_o.ar_ready |=> req_i.ar_valid && $stable(req_i.ar))
-  else fail($sformatf("port %0d AR changed while waiting", Port));
-
-  aw_stable : assert property (@(posedge clk_i) disable iff (rst_i || !powered)
-    req_i.aw_valid && !rsp_o.aw_ready |=> req_i.aw_valid && $stable(req_i.aw))
-  else fail($sformatf("port %0d AW changed while waiting", Port));
-
-  w_stable : assert property (@(posedge clk_i) disable iff (rst_i || !powered)
-    req_i.w_valid && !rsp_o.w_ready |=> req_i.w_valid && $stable(req_i.w))
-  else fail($sformatf("port %0d W changed while waiting", Port));
-
-  // no burst crosses a 4 KiB boundary
-  ar_4k : assert property (@(posedge clk_i) disable iff (rst_i || !powered)
-    req_i.ar_valid |-> 17'(req_i.ar.addr[11:0]) + 17'((17'(req_i.ar.len) + 17'd1) * 17'd64) <= 17'd4096)
-  else fail($sformatf("port %0d AR at %h crosses 4 KiB", Port, req_i.ar.addr));
-
-  aw_4k : assert property (@(posedge clk_i) disable iff (rst_i || !powered)
-    req_i.aw_valid |-> 17'(req_i.aw.addr[11:0]) + 17'((17'(req_i.aw.len) + 17'd1) * 17'd64) <= 17'd4096)
-  else fail($sformatf("port %0d AW at %h crosses 4 KiB", Port, req_i.aw.addr));
-
 endmodule

@@ -43,10 +43,17 @@ module vz_tb_host
   int unsigned cpl_taken[NumQueues];
   logic [31:0] irq_enable;
 
+  // PSTRB of writes and PPROT of every access, fixed or drawn per access
+  logic [3:0] write_strb  = 4'hF;
+  logic [2:0] access_prot = 3'b000;
+  bit         strb_random = 1'b0;
+  bit         prot_random = 1'b0;
+
   // ===========================================================================
   // APB driver
   // ===========================================================================
 
+  // APB4 keeps PSTRB low on reads
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                      output logic [31:0] rdata, output bit slverr, output int unsigned waits);
     apb_req_t req = '0;
@@ -54,7 +61,8 @@ module vz_tb_host
     req.pwrite = write;
     req.paddr  = addr;
     req.pwdata = wdata;
-    req.pstrb  = 4'hF;
+    req.pstrb  = !write ? 4'h0 : strb_random ? 4'($urandom) : write_strb;
+    req.pprot  = prot_random ? 3'($urandom) : access_prot;
     @(cb);
     cb.apb_req_o <= req;
     req.penable = 1'b1;
@@ -585,6 +593,55 @@ module vz_tb_host
   endtask
 
   // ===========================================================================
+  // Port checker results
+  // ===========================================================================
+
+  function automatic void check_ready_exits(int unsigned exits);
+    for (int p = 0; p < AxiPorts; p++) begin
+      $display("[%0d] READY port %0d: %0d reset exits, BREADY low in the first cycle after %0d, RREADY after %0d",
+               cycle, p, axi_exits[p], axi_late_bready[p], axi_late_rready[p]);
+      if (axi_exits[p] < exits) begin
+        fail($sformatf("port %0d left reset %0d times, expected at least %0d", p, axi_exits[p],
+                       exits));
+      end
+      if (axi_late_bready[p] != 0) begin
+        fail($sformatf("port %0d BREADY low in the first cycle after %0d of %0d reset exits", p,
+                       axi_late_bready[p], axi_exits[p]));
+      end
+      if (axi_late_rready[p] != 0) begin
+        fail($sformatf("port %0d RREADY low in the first cycle after %0d of %0d reset exits", p,
+                       axi_late_rready[p], axi_exits[p]));
+      end
+    end
+  endfunction
+
+  // peak outstanding reads and writes on the busiest port, and stalled
+  // cycles of AR, AW and W summed over the ports
+  function automatic void check_axi_seen(int unsigned reads, int unsigned writes,
+                                         longint unsigned stalls);
+    int unsigned     rd_peak = 0;
+    int unsigned     wr_peak = 0;
+    longint unsigned stalled[3] = '{default: 0};
+    string           channel[3] = '{"AR", "AW", "W"};
+    for (int p = 0; p < AxiPorts; p++) begin
+      if (axi_rd_peak[p] > rd_peak) rd_peak = axi_rd_peak[p];
+      if (axi_wr_peak[p] > wr_peak) wr_peak = axi_wr_peak[p];
+      for (int c = 0; c < 3; c++) stalled[c] += axi_stalls[p][c];
+    end
+    $display("[%0d] AXI peak %0d reads and %0d writes outstanding on one port, stalled cycles AR %0d AW %0d W %0d",
+             cycle, rd_peak, wr_peak, stalled[0], stalled[1], stalled[2]);
+    if (rd_peak < reads) fail($sformatf("peak of %0d reads outstanding, expected %0d", rd_peak, reads));
+    if (wr_peak < writes) begin
+      fail($sformatf("peak of %0d writes outstanding, expected %0d", wr_peak, writes));
+    end
+    for (int c = 0; c < 3; c++) begin
+      if (stalled[c] < stalls) begin
+        fail($sformatf("only %0d stalled %s cycles, expected %0d", stalled[c], channel[c], stalls));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Script interpreter
   // ===========================================================================
 
@@ -809,6 +866,25 @@ module vz_tb_host
       "wre": begin
         void'($sscanf(line, "%s %h %h", cmd, a, b));
         apb_checked(1'b1, a[15:0], b[31:0], data, 1'b1);
+      end
+      // one write with the given PSTRB, and for wres PSLVERR expected
+      "wrs", "wres": begin
+        logic [3:0] kept_strb = write_strb;
+        bit         kept_random = strb_random;
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        write_strb  = c[3:0];
+        strb_random = 1'b0;
+        apb_checked(1'b1, a[15:0], b[31:0], data, word == "wres");
+        write_strb  = kept_strb;
+        strb_random = kept_random;
+      end
+      // PSTRB of writes and PPROT: a value, or 10 and 8 for a draw per access
+      "apb_mode": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        strb_random = a >= 64'h10;
+        write_strb  = a[3:0];
+        prot_random = b >= 64'h8;
+        access_prot = b[2:0];
       end
       "rd": begin
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
@@ -1173,6 +1249,28 @@ module vz_tb_host
         $display("[%0d] CONST cycles with constant bursts out while port 3 had only reserved trackers: %0d",
                  cycle, const_beside_full);
         if (const_beside_full == 0) fail("no constant burst was out while port 3 was full");
+      end
+      // BREADY and RREADY in the first cycle after each internal reset
+      "ready_exit_check": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        check_ready_exits(int'(a));
+      end
+      // the port checkers saw enough traffic for their rules to have run
+      "axi_seen": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        check_axi_seen(int'(a), int'(b), c);
+      end
+      // bursts of a port with AW taken and the last W beat not yet taken
+      "aw_queue_check": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        for (int p = 0; p < AxiPorts; p++) begin
+          $display("[%0d] AWQ port %0d: up to %0d bursts between AW and the last W beat (limit %0d)",
+                   cycle, p, axi_aw_ahead_peak[p], a);
+          if (axi_aw_ahead_peak[p] > int'(a)) begin
+            fail($sformatf("port %0d held %0d bursts between AW and the last W beat, limit %0d",
+                           p, axi_aw_ahead_peak[p], a));
+          end
+        end
       end
       "cpl": run_completions();
       "faults": pop_faults();

@@ -324,6 +324,17 @@ package vz_tb_pkg;
   int unsigned     max_store_wait = 0;
   int unsigned     max_load_wait = 0;
 
+  // what the port checkers saw, per port
+  int unsigned     axi_exits[AxiPorts] = '{default: 0};
+  int unsigned     axi_late_bready[AxiPorts] = '{default: 0};
+  int unsigned     axi_late_rready[AxiPorts] = '{default: 0};
+  int unsigned     axi_rd_peak[AxiPorts] = '{default: 0};
+  int unsigned     axi_wr_peak[AxiPorts] = '{default: 0};
+  int unsigned     axi_aw_ahead_peak[AxiPorts] = '{default: 0};
+  longint unsigned axi_w_ahead[AxiPorts] = '{default: 0};
+  int unsigned     axi_rready_low_peak[AxiPorts] = '{default: 0};
+  longint unsigned axi_stalls[AxiPorts][3] = '{default: '{default: 0}};
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= MaxShown) $display("[%0d] ERROR: %s", cycle, msg);

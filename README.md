@@ -193,7 +193,7 @@ Each figure below names the make target that measured it.
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
-| Top-level cases against the reference model | | `make test-top` (CI): 164 cases, 164 passed, no known failures (`.ci/run` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
+| Top-level cases against the reference model | | `make test-top` (CI): 177 cases, 175 passed, 2 known failures (ports:ready_after_reset, ports:stalls), with the AXI port checkers in every case, on two cores; before the port cases, 164 cases, 164 passed, no known failures (`.ci/run` on two cores); `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | lines 6,306 of 6,306 (100.0%), branches 1,931 of 1,934 (99.8%), 98 of 99 cover points in the last complete run; on the tree before the beat-counted yield and the per-port key window were taken in, the unit testbenches alone reach 6,351 of 6,384 lines (99.5%) and 1,932 of 1,964 branches (98.4%), every unit above 95%, and hit all 51 points that name a unit target, with the top-level part not finished (see known issues) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or waived | CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy; whole table, last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors (M79, M81, M88, M91, M92, M94, M100, M107, M112, see known issues), none waived; the equivalence proofs run PDR on every partition, `mutants-eqy` passed all eight on the present design (M40 after its RAM became a black box), and every row's control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`; the rows M117 to M127 of the watchdog's turn waits and B wait and the rows M128 to M137 of the yield hold and the longest-waiting choices were run one by one against their tests, 18 killed, M124, M136 and M137 listed survivors; M83, M84 and the rows M138 to M141 of the automorphism result buffer's read one cycle ahead were run against `test-aut`, 5 killed, M141 a listed survivor | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
@@ -212,6 +212,18 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
+* BREADY and RREADY of every port are low in the first cycle after the
+  internal reset ends, while the Interface Datasheet (section Ports) has
+  them high at all times outside reset (known failure
+  ports:ready_after_reset). No B or R can be presented in that cycle,
+  because the interconnect shares the reset, so no transfer is lost. The port
+  checkers of every case record that cycle apart and check BREADY and RREADY
+  from the next cycle on.
+* Under AW and W backpressure a port holds five bursts whose AW has been
+  taken and whose last W beat has not, against the store engine's limit of
+  four such bursts per port in the Interface Datasheet (section Store steps,
+  known failure ports:stalls). The port checkers of every case report the
+  peak, and only that case holds it to four.
 * `.ci/run` takes 46.1 to 47.9 minutes on two cores against a target of 45
   (two runs, see Use). Before the CI set of mutants, the single-test rows,
   the unit optimization levels and the shorter top-level list it took about
