@@ -392,13 +392,13 @@ are in no row.
 The rows of the basis conversion unit and of its two lane blocks,
 ``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
 alone, which gave the same ``vz_bcu_mac`` figures as the first. The rows of
-the load and store engines and the integrity unit come from a third run of
-those units alone, one at a time, after the change to the load engine's
-write client described below, and with the store engine taking up to
-sixteen STORE steps. The automorphism row comes from a fifth run of that
-unit alone, after its result buffer's head pointer was copied per bank
-group as described below.
-The other rows come from the first run. The scratchpad row was measured on
+the load engine and the integrity unit come from a third run of those units
+alone, one at a time, after the change to the load engine's write client
+described below. The automorphism row comes from a fifth run of that unit
+alone, after its result buffer's head pointer was copied per bank group as
+described below. The store row comes from a sixth run of that unit alone,
+with up to sixteen STORE steps and the longest-waiting order of its read
+scheduler. The other rows come from the first run. The scratchpad row was measured on
 the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
@@ -486,14 +486,14 @@ the present arbitration.
      - ``u_load.gen_port[1].u_port.skid_beat_o[3825]$_DFFE_PP_/Q`` to ``u_load.u_spadwr.spad_wr_req_o[1223]$_DFFE_PP_/D``
    * - store
      - 1
-     - 688,049
-     - 118,683
+     - 700,640
+     - 119,095
      - 9
      - 13,248
-     - 95,918
-     - +585
-     - +1,413
-     - ``u_cmd/step_cmd_o[628]`` to ``u_store.u_steps.room_o[15]$_DFF_PN1_/D``
+     - 96,656
+     - +593
+     - +1,421
+     - ``u_cmd/step_cmd_o[628]`` to ``u_store.u_steps.room_o[12]$_DFF_PN1_/D``
    * - spad
      - 1
      - 250,134
@@ -556,11 +556,11 @@ the present arbitration.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,348,338
-     - 920,294
+     - 14,360,929
+     - 920,706
      - 564
      - 2,199,360
-     - 1,887,711
+     - 1,888,449
      - +183
      - +1,013
      -
@@ -619,12 +619,17 @@ now holds 450,408 cells and 56 macros, against 385,542 cells and 8 macros in
 the first run. The 48 new macros (``fakeregfile_32x46``) hold the constant
 beat buffers of the four ports (see Memories).
 
-The load and store rows of the third run predate the longest-waiting
-order of the transfer clients. The load write client now compares a 6-bit
-wait count of the four ports' heads in every group in front of its choice,
-and the store read scheduler refills each group from a 4x4 age matrix of
-its port offers. Neither unit has been synthesized since, so their slack
-with that logic is not measured.
+The load row of the third run predates the longest-waiting order of the
+transfer clients. The load write client now compares a 6-bit wait count of
+the four ports' heads in every group in front of its choice, and the store
+read scheduler refills each group from a 4x4 age matrix of its port offers.
+The store row comes from a sixth run, on the design with that order, in
+which the engine meets 360 MHz with +593 ps at the slow corner and +1,421 ps
+at the fast corner on the same path as before, from the command processor's
+step command into the step records' room flags. The age matrices added 412
+flip-flops and 12,591 cells. The load engine was not synthesized again, so
+its slack with the wait counts and with the key stream's shared-port window
+is not measured.
 
 The automorphism unit's result buffer has been restructured since that
 run. Its RAM read and the loads of its two 5,008-bit flop stages depended
@@ -771,7 +776,7 @@ of that unit alone, had the load average between 8 and 14, and its whole
      - 43.5 min, 103.6 min in the third run
      - 3.1 GiB
    * - store
-     - 25.1 min, 19.3 min in the third run
+     - 25.1 min, 19.3 min in the third run, 42.8 min in the sixth run
      - 3.1 GiB
    * - spad
      - 9.4 min
