@@ -447,13 +447,15 @@ no complete ``make coverage`` has measured.
 
 * RTL: the shared step queue ``vz_step_queue`` in the NTT, vector,
   automorphism and conversion units, and the automorphism result buffer's
-  RAM read decided a cycle ahead and registered per macro group.
+  RAM read decided a cycle ahead and registered per macro group, and the
+  error-detail term carried beside each read of the conversion unit.
 * Top-level cases: nine ordering cases in ``top_long.list``
   (ordering:cpl_after_writes to ordering:retire_wait_wdog),
   ordering:wait_prev_overwrite in ``top.list``, and bcu:const_both (seed
   9400) in ``top.list``.
-* Unit testbenches: the step queue test of ``test-common``, and the counts of
-  injected errors in ``test-load``, ``test-store`` and ``test-cmd``.
+* Unit testbenches: the step queue test of ``test-common``, the counts of
+  injected errors in ``test-load``, ``test-store`` and ``test-cmd``, and the
+  read error term test ``ded_term`` of ``test-bcu``.
 * Top-level testbench: the count of cycles with both constant requests
   valid, and the check that the first error event of bcu:abort_both_bcu and
   bcu:abort_both_aut came from the forced unit.

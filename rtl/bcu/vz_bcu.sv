@@ -355,7 +355,7 @@ module vz_bcu
   // the detail names the term and chunk only
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [63:0] beat_detail(input err_src_e src, input beat_t beat);
-    return {8'(src), 34'b0, beat.term, 6'b0, beat.chunk};
+    return {8'(src), 34'b0, beat.err_term, 6'b0, beat.chunk};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

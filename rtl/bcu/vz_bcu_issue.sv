@@ -137,6 +137,7 @@ module vz_bcu_issue
           first: (term_q == '0),
           last: end_chunk,
           term: term_q,
+          err_term: cur.scale ? TermIdxW'(cur.limb) : term_q,
           chunk: chunk_q,
           half: bank[BankW-1],
           flip: bank[BankW-2]

@@ -184,16 +184,19 @@ package vz_bcu_pkg;
   } ctx_err_t;
 
   // one read beat of 64 consecutive words of one source limb
+  // A scaling beat is the only term of its limb, so the term that its error
+  // detail names is kept apart and holds the source limb.
   typedef struct packed {
-    logic [CtxW-1:0]   ctx;
-    logic              scale;
-    logic              radd;
-    logic              first;
-    logic              last;
-    logic [TermIdxW-1:0]  term;
-    logic [ChunkW-1:0] chunk;
-    logic              half;
-    logic              flip;
+    logic [CtxW-1:0]     ctx;
+    logic                scale;
+    logic                radd;
+    logic                first;
+    logic                last;
+    logic [TermIdxW-1:0] term;
+    logic [TermIdxW-1:0] err_term;
+    logic [ChunkW-1:0]   chunk;
+    logic                half;
+    logic                flip;
   } beat_t;
 
   // ===========================================================================

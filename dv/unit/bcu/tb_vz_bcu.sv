@@ -750,6 +750,75 @@ module tb_vz_bcu;
         "modulus double error reported as MOD_DED with the index");
   endtask
 
+  // DETAIL of a read error: check 1 in bits 63:56, term in bits 21:16 and
+  // 64-word chunk in bits 9:0
+  function automatic logic [63:0] read_detail(input int unsigned term, input int unsigned chunk);
+    return (64'd1 << 56) | (64'(term) << 16) | 64'(chunk);
+  endfunction
+
+  // poison the read of one chunk of one slot, which stays presented until granted
+  task automatic poison_chunk(input run_t run, input int unsigned slot, input int unsigned chunk,
+                              output bit seen);
+    logic [RelAddrW-1:0] rel;
+    logic [SpadRowW-1:0] row;
+    logic [   BankW-1:0] bank;
+    int unsigned         t;
+    rel  = RelAddrW'(slot_addr(slot, cf_log_n, chunk * 64));
+    row  = vz_spad_row(PageW'(run.page), rel);
+    bank = vz_skew_bank(rel);
+    seen = 1'b0;
+    t    = 0;
+    while (!seen && (t < CaseTimeout)) begin
+      @(negedge clk);
+      seen = rd_req.valid && rd_req.en[bank] && (rd_req.row[bank] == row);
+      t++;
+    end
+    poison_next = seen;
+  endtask
+
+  // term and limb of a poisoned read in both passes of BCU_EXT
+  task automatic case_ded_term();
+    run_t        run;
+    bit          seen;
+    bit          ok;
+    int unsigned errs_before;
+    int unsigned chunk;
+    chunk = 19;
+    load_case("ext_12_1");
+
+    // source limb 3 in the scaling pass
+    clear_job(30);
+    run = make_run(30, 0);
+    put_case(run);
+    injected_errors += 1;
+    errs_before = err_count;
+    send_step(run);
+    poison_chunk(run, run.slot_in + 3, chunk, seen);
+    settle_abort(30, ok);
+    check(
+        seen && ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
+          (last_err.job == JobW'(30)) && (last_err.step == '0) && (last_err.limb == LimbW'(3)) &&
+          (last_err.detail == read_detail(3, chunk)),
+        $sformatf("scaling read of source 3 chunk %0d: SPAD_DED on limb 3, detail %h", chunk,
+                  last_err.detail));
+
+    // scaled limb 5 read by result limb 0
+    clear_job(31);
+    run = make_run(31, 0);
+    put_case(run);
+    injected_errors += 1;
+    errs_before = err_count;
+    send_step(run);
+    poison_chunk(run, run.slot_tmp + 5, chunk, seen);
+    settle_abort(31, ok);
+    check(
+        seen && ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
+          (last_err.job == JobW'(31)) && (last_err.step == '0) && (last_err.limb == '0) &&
+          (last_err.detail == read_detail(5, chunk)),
+        $sformatf("result read of scaled limb 5 chunk %0d: SPAD_DED on limb 0, detail %h", chunk,
+                  last_err.detail));
+  endtask
+
   // reset in mid-run, then a step in the first cycle after reset
   task automatic case_reset();
     run_t        run;
@@ -821,6 +890,7 @@ module tb_vz_bcu;
     if (selected("backpressure")) case_backpressure();
     if (selected("abort_fetch")) case_abort_fetch();
     if (selected("ded")) case_ded();
+    if (selected("ded_term")) case_ded_term();
     if (selected("reset")) case_reset();
     end_tests();
 
