@@ -927,7 +927,7 @@ Layout
 ======
 
 The whole of ``vz_top`` is not laid out. After synthesis it holds
-14,258,275 standard cells, 914,429 flip-flops and 507 macros without the
+14,360,929 standard cells, 920,706 flip-flops and 564 macros without the
 128 scratchpad banks (table of the previous section), and OpenROAD needs
 far more than the 24 GiB of the build machine to place and route a design
 of that size. Layout is therefore run on the repeated datapath blocks and on
@@ -946,7 +946,7 @@ listed below.
 
 .. list-table:: Layout runs (``syn/pnr/blocks.tsv``)
    :header-rows: 1
-   :widths: 14 18 14 24 14 16
+   :widths: 12 16 12 20 12 12 16
 
    * - Line
      - Top
@@ -954,48 +954,56 @@ listed below.
      - Parameters
      - Utilization
      - Density
+     - Port clock
    * - lane
      - ``vz_modmul``
      - 71
      - ``Stages`` = 7
      - 50%
      - 0.60
+     - ideal
    * - bfly
      - ``vz_ntt_bfly``
      - 64
      - defaults
      - 50%
      - 0.60
+     - ideal
    * - vlane
      - ``vz_vmu_lane``
      - 128
      - defaults
      - 50%
      - 0.60
+     - ideal
    * - blane
      - ``vz_bcu_mac``
      - 64
      - defaults
      - 50%
      - 0.60
+     - ideal
    * - autnet
      - ``vz_aut_net``
      - 39
      - ``Width`` = 1
-     - 50%
-     - 0.60
+     - 25%
+     - 0.40
+     - ideal
    * - integrity
      - ``vz_integrity``
      - 1
      - defaults
      - 40%
      - 0.55
+     - own tree
    * - cmd
      - ``vz_cmd``
      - 1
      - defaults
      - 40%
      - 0.55
+     - ideal
 
 The automorphism network has no module per slice. Its two instances of
 ``vz_aut_net`` (32 word bits and 7 residue bits) are made of bit slices,
@@ -1003,6 +1011,15 @@ each a 128-lane network of 17 multiplexer levels with eight register stages,
 and all slices share one select pipeline. The autnet line lays out
 ``vz_aut_net`` at a width of one bit, which is one slice with its own copy
 of the select pipeline.
+
+A line with the port clock set to the block's own tree (``tree`` in
+``syn/pnr/blocks.tsv``) times its ports against the clock at one of its own
+registers instead of an ideal clock (``-reference_pin`` in
+``syn/constraint.sdc``). The registers on the far side of those ports hang on
+the same clock tree of ``vz_top``, so an ideal port clock adds the block's
+whole insertion delay to the hold requirement of every input path. This
+matters only for a unit with a deep tree and many registered inputs, which
+is the integrity unit.
 
 Layout Results
 --------------

@@ -287,8 +287,10 @@ with its reason.
   AW only after the burst's push is read from the port's design, not proved.
 * The last complete `make coverage` ran on commit 2521371, before the
   shared step queue of the compute units, the automorphism result buffer's
-  read one cycle ahead, the ordering cases and bcu:const_both were taken
-  in, so its figures are not those of the present design. It missed the
+  read one cycle ahead and head copies, the key stream's window on a shared
+  port, the conversion unit's error term, the AXI port checkers and the
+  ordering, sharing, DETAIL and port cases were taken in, so its figures
+  are not those of the present design. It missed the
   cover point c_load_const_both (both constant consumers requesting in one
   cycle). bcu:const_both now reaches it, in `make test-top` by the
   testbench's own count of that condition and in a coverage run of that
@@ -303,23 +305,26 @@ with its reason.
   head select, which had no margin before, has +593 ps with the head
   pointer copied once per bank group. ABC buffers each copy's select as a
   chain 27 buffers deep, and the unit has not been laid out to see how
-  much of that margin wires leave. The load engine, which missed by
-  -1,313 ps before its
-  write client's beat choice was rebuilt from per-port class heads, now
-  meets it with +393 ps, and the store engine with up to sixteen STORE
-  steps meets it with +585 ps. Both were synthesized before the write
-  client and the store's read scheduler took the longest-waiting beat of
-  each group, and that comparison, which sits in front of the load write
-  client's choice, has not been synthesized.
+  much of that margin wires leave.
+* The load engine meets 360 MHz before placement with +393 ps, measured
+  before its write client took the longest-waiting beat of each group and
+  before the key stream's window of 8 bursts on a shared port. Neither
+  change has been synthesized: the wait-count comparison sits in front of
+  the write client's choice. The conversion unit (+296 ps) has not been
+  synthesized since the term of a scaling read was added to its read beat
+  (about 144 flip-flops). The store engine, with the longest-waiting read
+  scheduler, meets it with +593 ps.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
   read address and write data each reach 120 macros and need buffer trees
   in layout. The whole of `vz_top` does not route on the 24 GiB build
   machine, so layout is run per block and unit (`make pnr BLOCK=b`). The
-  multiplier lane and the NTT butterfly are routed. The automorphism slice
-  was stopped in detailed routing, and the vector lane, conversion lane,
-  integrity unit and command processor have not been laid out.
+  multiplier lane, the NTT butterfly, the vector lane, the conversion lane
+  and one automorphism network slice are routed with no DRC violation and
+  meet setup and hold at both corners. The command processor (493,771
+  cells after synthesis) has not been laid out, because a run of that size
+  takes far longer than a few hours on the build machine. INTEGRITY_LAYOUT
 * The modulus table (60 entries of 97 bits, one-cycle lookups for every
   unit) is held in flip-flops and costs about 80,000 Yosys generic gates,
   more area than a build from register-file macros, which would change the
