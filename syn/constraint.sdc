@@ -26,10 +26,20 @@ set out_min       0
 
 set data_inputs   [all_inputs -no_clocks]
 
-set_input_delay  -clock clk_i -max $in_max  $data_inputs
-set_input_delay  -clock clk_i -min $in_min  $data_inputs
-set_output_delay -clock clk_i -max $out_max [all_outputs]
-set_output_delay -clock clk_i -min $out_min [all_outputs]
+# A unit laid out alone with VZ_PORT_CLOCK=tree times its ports against the
+# clock at one of its own registers. The far-side registers of vz_top hang on
+# the same tree, and against an ideal port clock every input of a unit with
+# a deep tree would need the whole insertion delay added for hold.
+set reference     {}
+if {[info exists ::env(VZ_PORT_CLOCK)] && $::env(VZ_PORT_CLOCK) eq "tree" &&
+    [llength [info commands all_registers]] > 0} {
+  set reference   [list -reference_pin [lindex [all_registers -clock_pins] 0]]
+}
+
+set_input_delay  -clock clk_i -max $in_max  {*}$reference $data_inputs
+set_input_delay  -clock clk_i -min $in_min  {*}$reference $data_inputs
+set_output_delay -clock clk_i -max $out_max {*}$reference [all_outputs]
+set_output_delay -clock clk_i -min $out_min {*}$reference [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Port environment

@@ -60,3 +60,4 @@ export CORE_UTILIZATION   = $(word 5,$(VZ_ROW))
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY      = $(word 6,$(VZ_ROW))
+export VZ_PORT_CLOCK      = $(word 7,$(VZ_ROW))
