@@ -391,14 +391,13 @@ are in no row.
 
 The rows of the basis conversion unit and of its two lane blocks,
 ``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
-alone, which gave the same ``vz_bcu_mac`` figures as the first. The rows of
-the load engine and the integrity unit come from a third run of those units
-alone, one at a time, after the change to the load engine's write client
-described below. The automorphism row comes from a fifth run of that unit
+alone, which gave the same ``vz_bcu_mac`` figures as the first. The row of
+the integrity unit comes from a third run of the load and store engines and
+the integrity unit alone, one at a time. The automorphism row comes from a fifth run of that unit
 alone, after its result buffer's head pointer was copied per bank group as
-described below. The store row comes from a sixth run of that unit alone,
-with up to sixteen STORE steps and the longest-waiting order of its read
-scheduler. The other rows come from the first run. The scratchpad row was measured on
+described below. The load and store rows come from a sixth run of those two
+units alone, side by side, with the longest-waiting order of their transfer
+clients. The other rows come from the first run. The scratchpad row was measured on
 the present arbitration.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
@@ -476,14 +475,14 @@ the present arbitration.
      - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
    * - load
      - 1
-     - 450,408
-     - 60,077
+     - 463,249
+     - 60,269
      - 56
      - 103,424
-     - 68,384
-     - +393
-     - +1,528
-     - ``u_load.gen_port[1].u_port.skid_beat_o[3825]$_DFFE_PP_/Q`` to ``u_load.u_spadwr.spad_wr_req_o[1223]$_DFFE_PP_/D``
+     - 69,512
+     - +337
+     - +1,537
+     - ``u_load.u_read.gen_port[2].u_port.skid_valid_o[0]$_DFF_PN0_/QN`` to ``u_load.u_spadwr.desc_beat_o[0]$_DFF_PN0_/D``
    * - store
      - 1
      - 700,640
@@ -556,11 +555,11 @@ the present arbitration.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,360,929
-     - 920,706
+     - 14,373,770
+     - 920,898
      - 564
      - 2,199,360
-     - 1,888,449
+     - 1,889,577
      - +183
      - +1,013
      -
@@ -619,17 +618,21 @@ now holds 450,408 cells and 56 macros, against 385,542 cells and 8 macros in
 the first run. The 48 new macros (``fakeregfile_32x46``) hold the constant
 beat buffers of the four ports (see Memories).
 
-The load row of the third run predates the longest-waiting order of the
-transfer clients. The load write client now compares a 6-bit wait count of
-the four ports' heads in every group in front of its choice, and the store
-read scheduler refills each group from a 4x4 age matrix of its port offers.
-The store row comes from a sixth run, on the design with that order, in
-which the engine meets 360 MHz with +593 ps at the slow corner and +1,421 ps
-at the fast corner on the same path as before, from the command processor's
-step command into the step records' room flags. The age matrices added 412
-flip-flops and 12,591 cells. The load engine was not synthesized again, so
-its slack with the wait counts and with the key stream's shared-port window
-is not measured.
+In the sixth run both engines carry the longest-waiting order of the
+transfer clients. The load write client compares a 6-bit wait count of the
+four ports' heads in every group in front of its choice, and the store read
+scheduler refills each group from a 4x4 age matrix of its port offers. The
+load engine meets 360 MHz with +337 ps at the slow corner (+393 ps in the
+third run), now on a path from a port's skid buffer valid bit into the
+descriptor beat of the write client, and gained 192 flip-flops and 12,841
+cells. The store engine meets it with +593 ps on the same path as before,
+from the command processor's step command into the step records' room
+flags, and gained 412 flip-flops and 12,591 cells. The load run was made
+before the key stream kept at most 8 bursts on a read port that another
+stream uses, so the per-port count of other streams' bursts and the window
+select that this added are not in its figures. Its Yosys steps took 114.6
+minutes, close to the two-hour cap of ``make synth-unit``, beside a layout
+and test builds at a load average near 10.
 
 The automorphism unit's result buffer has been restructured since that
 run. Its RAM read and the loads of its two 5,008-bit flop stages depended
@@ -773,7 +776,7 @@ of that unit alone, had the load average between 8 and 14, and its whole
      - 30.0 min
      - 3.1 GiB
    * - load
-     - 43.5 min, 103.6 min in the third run
+     - 43.5 min, 103.6 min in the third run, 114.6 min in the sixth run
      - 3.1 GiB
    * - store
      - 25.1 min, 19.3 min in the third run, 42.8 min in the sixth run
@@ -927,7 +930,7 @@ Layout
 ======
 
 The whole of ``vz_top`` is not laid out. After synthesis it holds
-14,360,929 standard cells, 920,706 flip-flops and 564 macros without the
+14,373,770 standard cells, 920,898 flip-flops and 564 macros without the
 128 scratchpad banks (table of the previous section), and OpenROAD needs
 far more than the 24 GiB of the build machine to place and route a design
 of that size. Layout is therefore run on the repeated datapath blocks and on
