@@ -1401,11 +1401,13 @@ The following were not run, and no figure above depends on them.
   the first run.
 * Layout of the whole of ``vz_top``, which does not fit the machine's
   memory.
-* Layout of the vector lane, the conversion lane, the integrity unit and
-  the command processor (``make pnr BLOCK=vlane``, ``blane``,
-  ``integrity`` and ``cmd``), and a
-  second attempt at the automorphism slice.
-* Timing with wire parasitics or propagated clocks for any unit, and hold
+* Layout of the command processor (``make pnr BLOCK=cmd``), whose 493,771
+  cells would take far longer than a few hours on the build machine.
+* Synthesis of the conversion unit since the term of a scaling read was
+  added to its read beat, and of the load engine since the key stream's
+  window on a shared port.
+* Timing with wire parasitics or propagated clocks for any unit other than
+  the laid-out integrity unit, and hold
   timing of the units other than the ideal-clock figures of the
   automorphism unit's fifth run.
 * Simulation with delays, the fault cases of the NTT and vector unit
