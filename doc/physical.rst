@@ -1112,7 +1112,7 @@ a load average of about 24.
      - 8.8 GiB
    * - integrity (``make pnr BLOCK=integrity``)
      - 1
-     - failed at clock tree synthesis
+     - stopped in detailed routing
      - 
      - 
      - 
@@ -1120,8 +1120,10 @@ a load average of about 24.
      - 
      - 
      - 
-     - 43 min, hold repair stopped at its buffer limit (RSZ-0060)
-     - 
+     - 43 min to a failed clock tree synthesis, then 96 min to detailed
+       routing in the second attempt, ended by the kernel at 20% of its
+       first pass
+     - 22.4 GiB
    * - cmd (``make pnr BLOCK=cmd``)
      - 1
      - not run
@@ -1170,6 +1172,14 @@ listed below with those of the unfinished run.
      - +66
      - +1,933
      - +2
+   * - integrity (``make pnr BLOCK=integrity``)
+     - 110,602
+     - 13,099
+     - 14,424
+     - +522
+     - +30
+     - +1,373
+     - +0.6
 
 The automorphism slice is small but hard to route. Its levels move words
 between lanes far apart (rotations by up to 64 lanes, the sign and the
@@ -1183,9 +1193,22 @@ attempt at a lower utilization was not made.
 The vector lane and the conversion lane route with no violation and meet
 setup and hold at both corners. The automorphism slice, laid out a second
 time at 25% utilization and a density of 0.40, also routes with no
-violation and meets both corners. The integrity unit failed at clock tree
-synthesis, where hold repair reached the resizer's buffer limit (RSZ-0060)
-after 43 minutes, and has no second attempt. The command processor, with
+violation and meets both corners.
+
+The integrity unit's first attempt failed at clock tree synthesis, where
+hold repair reached the resizer's buffer limit (RSZ-0060) after 43 minutes.
+A timing query on a copy of that run made with ``SKIP_CTS_REPAIR_TIMING=1``
+showed the cause. The tree's insertion delay is 330 ps at the fast corner
+and 480 ps at the slow one, and against an ideal port clock 11,100 endpoints
+fail hold, most of them input paths of a buffer or two. The second attempt
+times the ports against the unit's own tree (port clock ``tree``). Hold
+repair at clock tree synthesis then found 143 endpoints and inserted 141
+buffers, global routing left no hold violation, and the figures after
+clock tree synthesis are listed above. Detailed routing used 10 GiB after
+3.4 minutes and 20 GiB after 8 minutes, at 20% of its first pass with no
+violation, and was ended by the kernel's out-of-memory killer at 22.4 GiB.
+No cause of that growth was found, and the unit is listed without a routed
+figure after two attempts. The command processor, with
 493,771 cells after synthesis, was not laid out, because a run of that size
 takes far longer than a few hours on the build machine.
 

@@ -188,12 +188,12 @@ Each figure below names the make target that measured it.
 | Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree; its result buffer's head select into the scratchpad write request has +593 ps with the head pointer copied per bank group); store engine +593 ps and load engine +337 ps with the longest-waiting order of their transfer clients, the load engine measured before the key stream's shared-port window; conversion unit +296 ps, measured before the error term was added to its read beat; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,373,770 cells, 920,898 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; INTEGRITY_ROW; command processor not laid out (493,771 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
+| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (second attempt, ports timed against its own clock tree) +522, +30, +1,373, +0.6 ps after clock tree synthesis, detailed routing ended by the out-of-memory killer at 22.4 GiB; command processor not laid out (493,771 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
-| Top-level cases against the reference model | | `make test-top` (CI): 189 cases, 188 passed, 1 known failure (detail:bcu_ext_spad_ded), run with `JOBS=2`; after the term of a scaling read was corrected, the 20 `bcu:` cases, detail:bcu_ext_spad_ded, detail:bcu_lincomb_spad_ded and detail:bcu_residue were run again and passed (`23 passed, 0 failed`), and the rest of the list was not run again; `make test-top-long`: 95 cases, the 48 that were there first 48 passed, and the 47 moved there last passed in `make test-top` before the move, on the same design; `make test-top-full`: 5 cases, 4 passed, 1 known failure (vmu:key_beside_latency) | `make test-top`, `make test-top-long`, `make test-top-full` |
+| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 206 cases, 206 passed, no known failures (`make test-top JOBS=3` on the present tree); `make test-top-long`: 104 cases, TOPLONG; `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit 2521371, 270 of 270 runs passed (11 unit suites, 259 top-level cases): lines 6,665 of 6,667 (100.0%), branches 2,026 of 2,030 (99.8%), every unit at 97.3% of branches or more, 113 of 115 cover points hit, c_store_fence_held a listed known miss and c_load_const_both missed, closing line `coverage: 121 passed, 1 failed`; the case written for c_load_const_both (bcu:const_both) hits it in a coverage run of that case alone on the present tree; the RTL changes since 2521371 have not been measured by a complete run (`doc/coverage.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 152 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`) | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, and integrity outcome properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 32 passed, 0 failed` (23 proof tasks, 9 simulations) with `taskset -c 2,3` in 26 minutes, longest task 556 s (store_port:fence), before the arbiter's beat-counted yield and the integrity unit's watchdog changes; on the present design the integrity and arbiter tasks and their three simulations were run again: `formal: 11 passed, 0 failed`, longest task 156 s (integrity:strict); after requests on an aged group were held back, the five arbiter tasks and sva:spad_arb_n3 again: `formal: 6 passed, 0 failed`, longest 59 s | `make formal` |
@@ -322,7 +322,12 @@ with its reason.
   and one automorphism network slice are routed with no DRC violation and
   meet setup and hold at both corners. The command processor (493,771
   cells after synthesis) has not been laid out, because a run of that size
-  takes far longer than a few hours on the build machine. INTEGRITY_LAYOUT
+  takes far longer than a few hours on the build machine. The integrity
+  unit's second attempt, with its ports timed against its own clock tree,
+  meets setup and hold at both corners after clock tree synthesis (WC
+  +522 and +30 ps, BC +1,373 and +0.6 ps), but its detailed routing grew to
+  22.4 GiB at 20% of the first pass and was ended by the kernel, so it has
+  no routed figure after two attempts.
 * The modulus table (60 entries of 97 bits, one-cycle lookups for every
   unit) is held in flip-flops and costs about 80,000 Yosys generic gates,
   more area than a build from register-file macros, which would change the
