@@ -1120,7 +1120,7 @@ a load average of about 24.
      - 
      - 
      - 
-     - 43 min to a failed clock tree synthesis, then 96 min to detailed
+     - 43 min to a failed clock tree synthesis, then 104 min to detailed
        routing in the second attempt, ended by the kernel at 20% of its
        first pass
      - 22.4 GiB
