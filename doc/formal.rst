@@ -688,3 +688,11 @@ arbiter tasks and ``sva:spad_arb_n3`` were run again with the task lists of
 ``make formal`` cut to them, on the shared machine: ``formal: 6 passed, 0
 failed``, with clients2 20 s, clients3 28 s, clients4 59 s, tight3 31 s,
 cover 20 s and the simulation 59 s.
+
+The whole of ``make formal`` was run again on the present design, after the
+key stream's window on a shared port and the automorphism and conversion
+changes, with ``taskset -c 6,7`` on a machine shared with a layout and test
+builds. It closed with ``formal: 34 passed, 0 failed`` (25 proof tasks and 9
+simulations) after 36 minutes. The longest tasks were key_window:cover
+(670 s), key_window:prove (461 s) and store_port:fence (245 s), all below the
+limit of 1,800 s.
