@@ -89,14 +89,12 @@ outside CI.
 The time of `.ci/run` was measured on two cores with
 `taskset -c 0,1 bash .ci/run` in a fresh clone, with an empty HOME and an
 empty compiler cache (ccache and the Python packages were already installed,
-so their download is not included). The last run took 47.9 minutes: lint
-and elaboration side by side 3.0 minutes, the unit suites 12.0, `test-top`
-18.5 (8.8 of them for the testbench build) and `mutants-ci` 14.4. The run
-before it, with 49 more top-level cases in CI and the unit test vectors
-built again by every mutant row, took 46.1 minutes. Both miss the target of
-45 minutes (see known issues). A run on all eight cores of the machine was
-started beside the first and stopped, so that figure is not measured on the
-present tree.
+so their download is not included), while a layout, a synthesis and test
+builds ran on the other six cores. The last run, with 205 top-level cases in
+CI, took 69.9 minutes and passed: lint and elaboration side by side 4.4
+minutes, the unit suites 17.9, `test-top` 30.5 (13.2 of them for the
+testbench build) and `mutants-ci` 17.1. It misses the target of 45 minutes
+(see known issues).
 
 The following targets run outside CI. Their last results are in the
 measured-results table below, each with the target that produced it.
@@ -212,15 +210,19 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* `.ci/run` takes 46.1 to 47.9 minutes on two cores against a target of 45
-  (two runs, see Use). Before the CI set of mutants, the single-test rows,
-  the unit optimization levels and the shorter top-level list it took about
-  110 minutes. The largest parts left are the top-level testbench build
-  (7 to 9 minutes), the scratchpad, NTT and command-processor suites, the
-  NTT unit's vector generation (46 seconds of one core) and mutant rows
-  whose one-line change moves code between Verilator's output groups, so
-  that the compiler cache serves few of their files (the scratchpad row
-  M92 rebuilds for 2.5 minutes).
+* `.ci/run` takes 69.9 minutes on two cores against a target of 45 (see
+  Use). Two earlier runs with 164 top-level cases took 46.1 and 47.9
+  minutes, and before the CI set of mutants, the single-test rows, the unit
+  optimization levels and the shorter top-level list it took about 110
+  minutes. The 41 cases added since (port rules, DETAIL of every error
+  cause, ring sharing, both constant consumers) add about 6 minutes, and the
+  last run shared the machine's memory with a layout that grew to 22 GiB, so
+  every part ran slower than before (the unit suites 17.9 minutes against
+  12.0, the testbench build 13.2 against 8.8). The largest parts are the
+  top-level cases and testbench build, the scratchpad, NTT and
+  command-processor suites, and mutant rows whose one-line change moves
+  code between Verilator's output groups, so that the compiler cache serves
+  few of their files.
 * The key inner product with one digit meets its read-port target with
   little margin, 85.1% of the cycles against 85% at a fixed 200-cycle read
   latency (`make perf-keyswitch`, vmu:perf_d1). With one digit the vector
