@@ -354,6 +354,15 @@ with its reason.
   compared without the pass, row, term or chunk that the force happens to
   hit. MOD_DED of the store engine and of a key stream, and the term of a
   BCU_RESCALE read, are not produced by any top-level case.
+* `make mutants` was last run over the whole table when it had 113 rows.
+  The 39 rows added since (M117 to M155) were each run against their own
+  test when they were added, and the rows of changed lines again, but the
+  table of 152 rows has not been run in full on the present design.
+* The Ordering table's row for a LOAD of one job and a STORE of another does
+  not carry the DRAIN_TIMEOUT exception that the row for two writers has,
+  and the lifecycle protocol does not say when a FAULT job's region is
+  freed. Its rule that a FAULT job retires without waiting for its writes
+  holds in the RTL only for DRAIN_TIMEOUT, as its own refinement table says.
 * The top-level cases do not check SEED_ADDR wrap-around, a WDOG_DEFAULT
   that expires, the fault-record overflow count, or the same-cycle rules of
   the register map (a set against a write-one-to-clear, CR_HEAD against a
