@@ -777,46 +777,37 @@ module tb_vz_bcu;
   endtask
 
   // term and limb of a poisoned read in both passes of BCU_EXT
-  task automatic case_ded_term();
+  // poison one chunk of a read and check the SPAD_DED record of its job
+  task automatic ded_read(input int unsigned job, input bit scaled, input int unsigned source,
+                          input int unsigned limb, input int unsigned chunk, input string what);
     run_t        run;
     bit          seen;
     bit          ok;
     int unsigned errs_before;
-    int unsigned chunk;
-    chunk = 19;
+    clear_job(job);
+    run = make_run(job, 0);
+    put_case(run);
+    injected_errors += 1;
+    errs_before = err_count;
+    send_step(run);
+    poison_chunk(run, (scaled ? run.slot_tmp : run.slot_in) + source, chunk, seen);
+    settle_abort(job, ok);
+    check(
+        seen && ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
+          (last_err.job == JobW'(job)) && (last_err.step == '0) && (last_err.limb == LimbW'(limb)) &&
+          (last_err.detail == read_detail(source, chunk)),
+        $sformatf("%s %0d chunk %0d: SPAD_DED on limb %0d, detail %h", what, source, chunk, limb,
+                  last_err.detail));
+  endtask
+
+  task automatic case_ded_term();
     load_case("ext_12_1");
 
     // source limb 3 in the scaling pass
-    clear_job(30);
-    run = make_run(30, 0);
-    put_case(run);
-    injected_errors += 1;
-    errs_before = err_count;
-    send_step(run);
-    poison_chunk(run, run.slot_in + 3, chunk, seen);
-    settle_abort(30, ok);
-    check(
-        seen && ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
-          (last_err.job == JobW'(30)) && (last_err.step == '0) && (last_err.limb == LimbW'(3)) &&
-          (last_err.detail == read_detail(3, chunk)),
-        $sformatf("scaling read of source 3 chunk %0d: SPAD_DED on limb 3, detail %h", chunk,
-                  last_err.detail));
+    ded_read(30, 1'b0, 3, 3, 19, "scaling read of source");
 
     // scaled limb 5 read by result limb 0
-    clear_job(31);
-    run = make_run(31, 0);
-    put_case(run);
-    injected_errors += 1;
-    errs_before = err_count;
-    send_step(run);
-    poison_chunk(run, run.slot_tmp + 5, chunk, seen);
-    settle_abort(31, ok);
-    check(
-        seen && ok && (err_count == errs_before + 1) && (last_err.cause == CauseSpadDed) &&
-          (last_err.job == JobW'(31)) && (last_err.step == '0) && (last_err.limb == '0) &&
-          (last_err.detail == read_detail(5, chunk)),
-        $sformatf("result read of scaled limb 5 chunk %0d: SPAD_DED on limb 0, detail %h", chunk,
-                  last_err.detail));
+    ded_read(31, 1'b1, 5, 0, 19, "result read of scaled limb");
   endtask
 
   // reset in mid-run, then a step in the first cycle after reset
