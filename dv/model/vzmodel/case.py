@@ -94,6 +94,9 @@ class Job:
         self.spad_flips = []
         # moduli whose table entry holds a double error while the job runs
         self.bad_moduli = set()
+        # unit that the case's timing makes look up a bad modulus first, where
+        # two units read it for one step
+        self.mod_ded_unit = None
         # the records compare DETAIL where the specification fixes it
         self.check_detail = False
         # first page of the job's region, where the case fixes it (a job alone)

@@ -34,6 +34,25 @@ CAUSE_UNIT = {
     spec.CAUSE_DRAIN_TIMEOUT: spec.UNIT_INTEG,
 }
 
+# units that look up the moduli of a step's limbs; the load engine's key and
+# constant contexts also read them for the steps that they serve
+MOD_READERS = {
+    spec.OP_LOAD:        (spec.UNIT_LOAD,),
+    spec.OP_STORE:       (spec.UNIT_STORE,),
+    spec.OP_NTT_FWD:     (spec.UNIT_NTT,),
+    spec.OP_NTT_INV:     (spec.UNIT_NTT,),
+    spec.OP_VMU_ADD:     (spec.UNIT_VMU,),
+    spec.OP_VMU_SUB:     (spec.UNIT_VMU,),
+    spec.OP_VMU_MUL:     (spec.UNIT_VMU,),
+    spec.OP_VMU_MULC:    (spec.UNIT_VMU,),
+    spec.OP_VMU_MAC:     (spec.UNIT_VMU,),
+    spec.OP_VMU_MAC_KEY: (spec.UNIT_VMU,),
+    spec.OP_BCU_EXT:     (spec.UNIT_BCU,),
+    spec.OP_BCU_RESCALE: (spec.UNIT_BCU,),
+    spec.OP_BCU_LINCOMB: (spec.UNIT_BCU,),
+}
+CONST_STEPS = (spec.OP_VMU_MULC, spec.OP_BCU_EXT, spec.OP_BCU_RESCALE, spec.OP_BCU_LINCOMB)
+
 # causes of the integrity unit, reported with STEP and LIMB zero
 INTEGRITY_CAUSES = (spec.CAUSE_WATCHDOG, spec.CAUSE_DRAIN_TIMEOUT)
 
@@ -340,15 +359,40 @@ class Attempt:
 
     def _lookup(self, step):
         """A modulus-table double error is taken by whichever unit looks the
-        entry up first, possibly for a later step, so only the limb is fixed."""
+        entry up first, possibly for a later step, so only the limb is fixed.
+        Unit and step are fixed too when no other step of the job names the
+        modulus and one unit reads it for this step, or the case's timing
+        decides between the two readers of the step (job.mod_ded_unit)."""
         if self.job is None or not self.job.bad_moduli:
             return
         for limb in range(step.limb_count):
-            if step.first_mod + limb in self.job.bad_moduli:
+            index = step.first_mod + limb
+            if index in self.job.bad_moduli:
                 self.model.out.ecc_uncorr += 1
                 self.model.out.ecc_uncorr_exact = False
-                raise Abort(spec.CAUSE_MOD_DED, None, limb, unit=None,
-                            detail=step.first_mod + limb)
+                unit = self._mod_reader(step, limb)
+                raise Abort(spec.CAUSE_MOD_DED, None if unit is None else step.index, limb,
+                            unit=unit, detail=index)
+
+    def _mod_reader(self, step, limb):
+        """The one unit that can take the lookup of limb `limb` of the step
+        first, or None."""
+        index = step.first_mod + limb
+        for s in range(self.hdr.step_count):
+            other = desc.Step(s, self.hdr.record(s))
+            if s == step.index:
+                continue
+            if other.opcode == spec.OP_BCU_EXT:
+                return None
+            if other.first_mod <= index < other.first_mod + other.limb_count:
+                return None
+        readers = set(MOD_READERS.get(step.opcode, ()))
+        if step.opcode == spec.OP_VMU_MAC_KEY or (limb == 0 and step.opcode in CONST_STEPS):
+            readers.add(spec.UNIT_LOAD)
+        if len(readers) == 1:
+            return readers.pop()
+        chosen = getattr(self.job, "mod_ded_unit", None)
+        return chosen if chosen in readers else None
 
     # scratchpad errors ------------------------------------------------------
 
