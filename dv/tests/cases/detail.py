@@ -5,6 +5,8 @@
 import importlib.util
 import os
 
+import numpy as np
+
 from vzmodel import Case
 from vzmodel import aut
 from vzmodel import bcu
@@ -19,6 +21,15 @@ DETAIL_ALL = (1 << 64) - 1
 # region word with the double error and the bits flipped, data bits only
 FLIP_WORD = 1234
 TWO_BITS = (1 << 9) | (1 << 22)
+
+# modulus whose table entry goes bad, for the STORE's limb 1 and key limb 2
+STORE_BAD_MOD = 3
+KEY_BAD_MOD = 5
+
+# key ring of three key limbs at 2^12 with one digit, and the hold of the first
+# key burst, far longer than the stream needs to reach key limb 2
+KEY_RING_SLOTS = 6
+KEY_HOLD_CYCLES = 1000
 
 # seed word of the seed-table case
 SEED_MOD = 5
@@ -190,6 +201,119 @@ def region_case(case, engine):
 
 
 # -----------------------------------------------------------------------------
+# Modulus-table double errors of the store engine and the key stream
+# -----------------------------------------------------------------------------
+
+def rewrite_program(bad):
+    """The q word of modulus `bad` goes bad before the first job and is written
+    again by software once that job has retired, before the second job is rung."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.add("mod_flip", bad, TWO_BITS)
+        script.add("doorbell", 0, 1, 0)
+        script.poll(spec.queue_reg(0, spec.Q_CR_TAIL), 1, 0xFFFF)
+        script.wr(spec.mod_reg(bad, spec.MOD_Q), case.moduli[bad].q)
+        script.add("doorbell", 0, 2, 1)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def store_mod_case(case):
+    """The LOAD names moduli 0 to 2 and the STORE 2 to 4, so modulus 3 is
+    looked up only by the store engine, for the trailer of its limb 1."""
+    for index, q in enumerate(ntt_primes(12, 5)):
+        case.modulus(index, q)
+    queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+    for _ in range(2):
+        src = case.limbs(12, [0, 1, 2])
+        dst = case.out_limbs(12, [2, 3, 4])
+        job = queue.job(log_n=12, region_slots=3, window=Case.window_of(dst))
+        load = job.load(src, slot=0)
+        job.store(dst, slot=0, producer=load)
+    queue.jobs[0].bad_moduli = {STORE_BAD_MOD}
+    case.program = rewrite_program(STORE_BAD_MOD)
+    return case
+
+
+def key_mod_job(case, queue, key_mods, load_mods):
+    """Digit LOAD and result STOREs on moduli of their own, so only the key
+    inner product names key_mods. Digit words are below both moduli of their
+    limb, and every load modulus is above its key modulus, so that the stored
+    results stay below the STORE's q."""
+    n = 1 << 12
+    count = len(key_mods)
+    fill = [case.rng.integers(0, min(case.moduli[k].q, case.moduli[m].q), n, dtype=np.uint64)
+            for k, m in zip(key_mods, load_mods)]
+    digit = case.limbs(12, load_mods, fill=fill)
+    keys = vmu.key_material(case, 12, key_mods, 1)
+    out = case.out_limbs(12, load_mods)
+    out2 = case.out_limbs(12, load_mods)
+    ring = 3 * count
+    job = queue.job(log_n=12, region_slots=ring + KEY_RING_SLOTS,
+                    window=Case.window_of(out, out2))
+    job.load(digit, slot=0)
+    step = vmu.mac_key(job, keys, 0, count, 2 * count, ring, KEY_RING_SLOTS, barrier=True)
+    job.store(out, slot=count, producer=step)
+    job.store(out2, slot=2 * count, producer=step)
+    return job, keys
+
+
+def key_mod_case(case):
+    """The first key burst of every attempt is held, so the vector unit still
+    waits for limb 0 while the key stream runs two key limbs ahead into a ring
+    of three and looks up the bad modulus of key limb 2."""
+    for index, q in enumerate(ntt_primes(12, 6)):
+        case.modulus(index, q)
+    queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+    job, keys = key_mod_job(case, queue, [3, 4, 5], [0, 1, 2])
+    job.bad_moduli = {KEY_BAD_MOD}
+    job.mod_ded_unit = spec.UNIT_LOAD
+    case.hold_r(keys.burst_addr(0, 0, 0), KEY_HOLD_CYCLES, count=0)
+    key_mod_job(case, queue, [3, 4, 5], [0, 1, 2])
+    case.program = rewrite_program(KEY_BAD_MOD)
+    return case
+
+
+# -----------------------------------------------------------------------------
+# Scratchpad double error read by a rescale
+# -----------------------------------------------------------------------------
+
+def rescale_case(case, source):
+    """Source limb `source` of a rescale of four limbs is loaded by a LOAD of
+    its own, and the others once that LOAD has finished, so the word is
+    flipped while the rescale still waits behind its BARRIER."""
+    count = 4
+    cases = family("bcu")
+    qs = cases.moduli(case, 12, count)
+    queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+    dst = case.out_limbs(12, list(range(count - 1)))
+    addr = bcu.place_block(case, bcu.rescale_constants(qs), 0, 12)
+    job = queue.job(log_n=12, region_slots=2 * count - 1, window=Case.window_of(dst))
+    first = case.limbs(12, [source])
+    flipped = job.load(first, slot=source)
+    rest = [index for index in range(count) if index != source]
+    runs = [[rest[0]]]
+    for index in rest[1:]:
+        if index == runs[-1][-1] + 1:
+            runs[-1].append(index)
+        else:
+            runs.append([index])
+    previous = flipped
+    for run in runs:
+        previous = job.load(case.limbs(12, run), slot=run[0], producer=previous,
+                            sync_whole=True)
+    step = bcu.add(job, spec.OP_BCU_RESCALE, count, 0, 0, count, addr, barrier=True)
+    job.store(dst, slot=count, producer=step)
+    job.first_page = 0
+    word = source * (1 << 12) + FLIP_WORD
+    job.spad_flip(flipped, word, 2)
+    case.program = flip_program(first, 0, word)
+    return case
+
+
+# -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
 
@@ -225,6 +349,17 @@ def build(variant, seed):
 
     elif variant in ("load_region_partial", "store_region"):
         region_case(case, "load" if variant.startswith("load") else "store")
+
+    elif variant == "store_mod_ded":
+        store_mod_case(case)
+
+    elif variant == "key_mod_ded":
+        key_mod_case(case)
+
+    elif variant in ("bcu_rescale_ded", "bcu_rescale_last_ded"):
+        # source 2 is read for result limb 2; source 3, the last, is first read
+        # for result limb 0
+        rescale_case(case, 3 if "last" in variant else 2)
 
     else:
         raise ValueError("unknown variant %s" % variant)
