@@ -296,7 +296,7 @@ The modulus table items are listed below.
      - ecc:seed_double, test-cmd (modulus table)
    * - Modulus-table double error (MOD_DED)
      - Modulus table, Errors
-     - ecc:mod_double
+     - ecc:mod_double, detail:store_mod_ded, detail:key_mod_ded
 
 Status codes
 ============
@@ -417,7 +417,7 @@ reported is listed below.
    * - 19 SCRUB_DED (block error)
      - ecc:scrub_double
    * - 20 MOD_DED
-     - ecc:mod_double
+     - ecc:mod_double, detail:mod_ded, detail:store_mod_ded, detail:key_mod_ded
    * - 21 CPL_WRITE (queue error)
      - errors:cpl_write_stop, errors:lc4_cpl_order
    * - 22 DESC_READ (queue error)
