@@ -1493,8 +1493,9 @@ finishes with the last of them.
 The DETAIL of a basis conversion event is listed below. LIMB is the result
 limb, or the source limb j for an error in the scaling pass. For BCU_EXT and
 BCU_LINCOMB the term of a read is the source limb j whose word, or scaled
-word, was read, also in the scaling pass. The term of a BCU_RESCALE read is
-not specified. The chunk is the word index within the limb read divided by
+word, was read, also in the scaling pass. In a BCU_RESCALE read the term is
+1 for the last source limb x_l and 0 for the source limb x_i of the result
+limb being computed. The chunk is the word index within the limb read divided by
 64. A double error in a BCU_LINCOMB source is reported for result limb 0,
 its first reader.
 

@@ -199,16 +199,16 @@ READ_CHECK = 1
 
 
 def _reader(opcode, f, j):
-    """Limb reported for a double error in source j, and its DETAIL term, None
-    where the specification leaves the term open."""
+    """Limb reported for a double error in source j, and its DETAIL term."""
     if opcode == spec.OP_BCU_EXT:
         return j, j
     if opcode == spec.OP_BCU_LINCOMB:
         return 0, j
-    return (j if j < f.inputs - 1 else 0), None
+    last = j == f.inputs - 1
+    return (0 if last else j), (1 if last else 0)
 
 
-def _limb(attempt, step, slot, limb, term=None):
+def _limb(attempt, step, slot, limb, term):
     n = attempt.n
     start = slot * n
     if not attempt.known[start:start + n].all():
@@ -216,10 +216,7 @@ def _limb(attempt, step, slot, limb, term=None):
                          % (attempt.hdr.job_tag, step.index))
 
     def detail(word):
-        mask = (1 << 64) - 1
-        if term is None:
-            mask &= ~(0x3F << 16)
-        return READ_CHECK << 56 | (term or 0) << 16 | (word - start) // 64, mask
+        return READ_CHECK << 56 | term << 16 | (word - start) // 64, (1 << 64) - 1
 
     attempt._read(step.index, limb, start, n, spec.UNIT_BCU, detail)
     return attempt.region[start:start + n].astype(np.uint64)

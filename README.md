@@ -352,9 +352,7 @@ with its reason.
 * The DETAIL of an NTT scratchpad read error is compared without its beat,
   whose read order the datasheet leaves open, and forced residue errors are
   compared without the pass, row, term or chunk that the force happens to
-  hit. The term of a BCU_RESCALE read is left out as well, because the
-  datasheet does not fix it (detail:bcu_rescale_ded and
-  detail:bcu_rescale_last_ded compare the other fields). MOD_DED is compared
+  hit. MOD_DED is compared
   with its UNIT and STEP only where one unit alone reads the modulus, or the
   case's timing decides between two readers (the store engine in
   detail:store_mod_ded, a key stream in detail:key_mod_ded). MOD_DED of the
