@@ -98,6 +98,9 @@ class Job:
         self.check_detail = False
         # first page of the job's region, where the case fixes it (a job alone)
         self.first_page = None
+        # a drained attempt's writes land only after the later jobs of the
+        # queue have read the window, as the case's held responses arrange
+        self.late_writes = False
 
     @property
     def n(self):

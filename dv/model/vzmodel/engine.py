@@ -722,6 +722,8 @@ class Model:
         if header.wait_prev and self.out.queue_failed >> qid & 1:
             return desc.cpl_words(header.job_tag, index, qid, spec.ST_DEPENDENCY, 0), mask
         self.out.write_ranges.append(header.window)
+        low, high = header.window
+        before = self.mem.read(low, (high - low) // 4) if job.late_writes else None
         last = None
         attempts = 0
         while True:
@@ -745,6 +747,8 @@ class Model:
                 raise ModelError("job q%d/%d retires FAULT with completion entries in its window"
                                  % (qid, index))
             self.unknown_range(*header.window)
+            if last.cause == spec.CAUSE_DRAIN_TIMEOUT:
+                self._drained_window(qid, index, job, header, before)
         cause = unit = step = limb = detail = 0
         detail_known = job.check_detail and last is not None and last.detail is not None
         if detail_known:
@@ -777,6 +781,21 @@ class Model:
             self.push_fault(desc.fault_words(qid, True, cause, unit, step, limb, index, attempts,
                                              header.job_tag, detail), fmask)
         return record, mask
+
+    def _drained_window(self, qid, index, job, header, before):
+        """Old writes of a drained job may land after a later job of its queue
+        has read the window, so such a read has one outcome only where the case
+        fixes the order: the reader then finds the window as it was before the
+        job."""
+        queue = self.case.queues[qid]
+        readers = [later for later, other in enumerate(queue.jobs[index + 1:], index + 1)
+                   if any(_overlap(header.window, r)
+                          for r in self._reads(desc.Header(other.words())))]
+        if readers and not job.late_writes:
+            raise ModelError("job q%d/%d reads the window of drained job q%d/%d"
+                             % (qid, readers[0], qid, index))
+        if job.late_writes:
+            self.mem.write(header.window[0], before)
 
     # hazards -----------------------------------------------------------------
 
