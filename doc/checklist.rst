@@ -108,7 +108,9 @@ The global registers and their fields are listed below.
      - queues:disabled, every case (zero at the end)
    * - STATUS[21:16] QUARANTINED
      - Global registers
-     - errors:drain_timeout, lifecycle:lc3_late_slverr
+     - errors:drain_timeout, lifecycle:lc3_late_slverr,
+       retire:drain_quarantine (zero between the abort and the drain
+       timeout, one after it, zero once the held B returns)
    * - A quarantined entry keeps IDLE low and counts in STATUS and Q_STATUS
      - Global registers
      - errors:drain_timeout (STATUS and Q_STATUS read while quarantined)
@@ -320,9 +322,18 @@ listed below.
    * - FAULT after the last allowed retry, with a fault record
      - Abort, fence and retry
      - errors:flip_persist, errors:retry_limit, errors:slverr_last_persist
+   * - A FAULT job retires only after its last attempt's transactions have
+       completed, with its fault record pushed first
+     - Abort, fence and retry, Fault records
+     - retire:fault_after_drain (no fault or completion record of the queue
+       while a B of the last attempt is withheld, the next job of the queue
+       retiring behind it and another queue's job retiring meanwhile)
    * - FAULT on drain timeout without retry
      - Abort, fence and retry
-     - errors:drain_timeout, errors:b_withheld
+     - errors:drain_timeout, errors:b_withheld, retire:drain_quarantine
+       (retires at the timeout with its B withheld, the next job of its
+       queue and another queue's job of the whole scratchpad retiring while
+       the entry is quarantined)
    * - DEPENDENCY for WAIT_PREV after a failed predecessor
      - Admission and regions
      - queues:dependency_chain
@@ -462,7 +473,7 @@ admission, retirement and abort are listed below.
    * - Old writes of a job retired with cause DRAIN_TIMEOUT may follow its
        record
      - Ordering, Abort, fence and retry
-     - errors:drain_timeout
+     - errors:drain_timeout, retire:load_after_drain
    * - Completion ring full stops retiring, jobs still run
      - Ordering
      - queues:ring_full, queues:ring_full_others
@@ -537,7 +548,9 @@ admission, retirement and abort are listed below.
        the fault decision, before retirement
      - Abort, fence and retry
      - sharing:fault_free_early (FAULT_COUNT is 1 and another queue's job of
-       the whole scratchpad retires while the record's B is withheld)
+       the whole scratchpad retires while the record's B is withheld),
+       retire:region_after_drain (that job is not admitted while a write of
+       the aborted attempt is outstanding)
    * - A page belongs to one job until it has completed or its fault has
        been decided, and a later owner reads back its own data
      - Ordering
@@ -564,7 +577,12 @@ admission, retirement and abort are listed below.
    * - Two jobs on one address, LOAD, key stream or constant block of one
        job and STORE of another
      - Ordering
-     - not checked: the order is free (the model rejects such cases)
+     - not checked where the order is free (the model rejects such cases)
+   * - A WAIT_PREV job reads the data of the earlier jobs of its queue, except
+       old writes of a job retired with cause DRAIN_TIMEOUT
+     - Ordering
+     - retire:load_after_drain (a late write of an OK job is read, and the
+       old limb is read while the drained job's writes are withheld)
    * - Steps of one job without a declared dependency on one slot or one
        address
      - Steps and progress, Store steps, Ordering
@@ -813,4 +831,24 @@ below is in the list of ``make test-top`` and the others in that of
      - 9209
      - jobs with a budget of 2,000 cycles wait up to 6,000 cycles to retire
        after completing, and retire OK
+     - pass
+   * - retire:fault_after_drain
+     - 9400
+     - a job faults with a write of its last attempt withheld and retires
+       only after its B
+     - pass
+   * - retire:drain_quarantine
+     - 9401
+     - QUARANTINED before the drain timeout, after it and after the withheld
+       B returns
+     - pass
+   * - retire:load_after_drain
+     - 9402
+     - WAIT_PREV readers behind an OK job with a late write and behind a
+       drained job whose writes are withheld
+     - pass
+   * - retire:region_after_drain
+     - 9403
+     - a job of the whole scratchpad admitted only after the faulted job's
+       last write is acknowledged, and before its record is
      - pass

@@ -911,10 +911,11 @@ free; it only ever affects the job's own region.
 
 A job completes when all its steps have finished, all its writes have been
 acknowledged, and no uncorrected error was detected in the attempt. Its
-region is freed at completion. Jobs retire in ring order within each queue:
-the completion record is written, and when the write is acknowledged with
-OKAY, CR_TAIL and DR_HEAD advance at the same clock edge and IRQ_STATUS.CPL[q]
-is set from the next cycle.
+region is freed at completion. A job that fails frees its region when its
+fault is decided (section `Abort, fence and retry`_). Jobs retire in ring
+order within each queue: the completion record is written, and when the
+write is acknowledged with OKAY, CR_TAIL and DR_HEAD advance at the same
+clock edge and IRQ_STATUS.CPL[q] is set from the next cycle.
 A queue whose completion ring is full (CR_TAIL - CR_HEAD = 2^CR_SIZE_LOG)
 stops retiring until software advances CR_HEAD; its jobs still run and
 complete. A completion write answered with SLVERR or DECERR is written again,
@@ -1660,20 +1661,31 @@ still complete, as AXI requires; the read data is discarded and the rest of
 that AW's burst goes out with WSTRB zero. An aborted job never writes outside
 its own write window.
 
-When every unit has dropped the job and every AXI transaction of the attempt
-has completed, the job is restarted from step 0 in the same region if its
-retries so far are below RETRY_LIMIT, and RETRIES counts it. The new
-attempt's first write waits until every write of the aborted attempt has been
-acknowledged. Otherwise the job retires with status FAULT. If transactions of
-an aborted attempt are still outstanding DRAIN_TIMEOUT cycles after the
-abort, the job retires FAULT (cause DRAIN_TIMEOUT) without retry, and its
-job-table entry stays out of use until they complete or the block is reset.
-Until then old writes of that job may still land in its window, so software
-must not give the window to another job before STATUS.QUARANTINED reads
-zero. A job that retires FAULT frees its region and pushes its fault record
-when the fault is decided, before its completion record is written, and its
-window holds whichever writes of its attempts have landed. Other jobs and
-queues are not stalled by any of this.
+An aborted attempt ends when every unit has dropped the job and every AXI
+transaction of the attempt has completed. The job is then restarted from
+step 0 in the same region if its retries so far are below RETRY_LIMIT, and
+RETRIES counts it, so the new attempt's first write always follows the last
+write of the aborted one. Otherwise the fault of the job is decided at that
+point. Its fault record is pushed and its region is freed then, and it
+retires with status FAULT when its turn in the ring order of its queue
+comes. A FAULT job therefore retires only after every read and write of its
+last attempt has completed, and its completion record follows its writes as
+an OK job's does.
+
+If transactions of an aborted attempt are still outstanding DRAIN_TIMEOUT
+cycles after the abort, the fault is decided at the timeout instead, without
+retry and with cause DRAIN_TIMEOUT. The fault record, the region and the
+completion record are handled as above, so the job may retire while its
+transactions are outstanding. Its job-table entry is quarantined
+(STATUS.QUARANTINED) until they complete or the block is reset. Until then
+old writes of the job may still land in its window, also after its
+completion record and after a later job has read or written the window, so
+software must not give the window to another job before QUARANTINED reads
+zero. Late read data of the attempt is discarded (section `Ordering`_).
+
+The window of a FAULT job holds whichever writes of its attempts have
+landed. The jobs behind a FAULT job in its queue retire after it, and other
+jobs and queues are not stalled by any of this.
 
 The watchdog counts the cycles in which a step of the job is running without
 the job finishing a limb, restarting at every limb finished. A step is running
@@ -1698,8 +1710,9 @@ Fault records
 -------------
 
 The fault-record queue holds 32 records. A record is pushed for every job
-that retires FAULT, every queue error and every block error; when the queue
-is full the record is dropped and counted in FAULT_COUNT, and it sets
+whose fault is decided (section `Abort, fence and retry`_), every queue
+error and every block error; when the queue is full the record is dropped
+and counted in FAULT_COUNT, and it sets
 IRQ_STATUS.FAULT like a stored record. A record is dropped when it finds
 the queue full, even if FAULT_POP removes the head in the same cycle. Its
 words are listed below.
@@ -1791,7 +1804,8 @@ resource.
    * - a LOAD, key stream or constant block of one job and a STORE of
        another on one address
      - order free, except that a job with WAIT_PREV reads the data written
-       by the earlier jobs of its queue
+       by the earlier jobs of its queue that did not retire with cause
+       DRAIN_TIMEOUT
    * - a job's own LOAD extent, key material or constant block and its write
        window
      - not allowed; the descriptor fails validation (rules 14 and 17)
@@ -2102,7 +2116,7 @@ Each unit drives ``busy[j]`` while it holds any work of entry j: queued or
 running steps and, for the load and store engines, AXI transactions of any
 attempt. The integrity unit drives ``abort_mask[j]`` from the first
 uncorrected error of the entry's attempt until the entry restarts, or, when
-it retires FAULT, until no unit is busy with it. A quarantined entry
+its fault is decided, until no unit is busy with it. A quarantined entry
 therefore keeps its mask until its last transaction has completed. Units stop
 starting work of a masked entry within the abort bound, drop its queued
 commands and release ``busy[j]`` when it has left their pipelines.
@@ -2144,9 +2158,12 @@ the store engine's ``busy[j]`` is low, it sends ``close_req_t``; the integrity
 unit answers ``close_rsp_t`` in the next cycle, with ``ok`` only if no
 uncorrected error of that attempt was taken on or before the request cycle.
 The integrity unit pulses ``retry_t`` to restart an aborted entry from step 0
-with the next attempt number, or ``job_fault_t`` to retire it FAULT, with
-``quarantine`` when the drain timeout expired. An entry is reused only when
-it has retired and no unit is busy with it.
+with the next attempt number, or ``job_fault_t`` to decide its fault, and
+does either only once no unit is busy with the entry. The one exception is
+``job_fault_t`` with ``quarantine``, which is pulsed when the drain timeout
+expires. The job's region is freed and its fault record pushed on
+``job_fault_t``. An entry is reused only when it has retired and no unit is
+busy with it.
 
 Errors
 ------

@@ -77,17 +77,20 @@ Abort and retry
     presented completes, and the rest of its burst carries WSTRB zero.
 12. When every unit is quiesced, the integrity unit restarts the job from
     step 0 with the next attempt number if the attempts are below the retry
-    limit and no second timeout has expired, and otherwise retires it FAULT
-    with a fault record. A FAULT job retires without waiting for its writes,
-    and its entry stays held by rule 7.
+    limit and no second timeout has expired, and otherwise decides its fault.
+    The fault record is pushed and the region freed when the fault is
+    decided, and the job then retires FAULT in ring order by rule 6. In the
+    models a FAULT job may retire before its writes complete, and its entry
+    stays held by rule 7. The RTL lets it do so only after the second
+    timeout (section `Implementation choices`_).
 13. The store engine holds an AW while a write of an older attempt of the
     same entry, or a write of another entry to the same window, is
     outstanding. The second case covers a host that resubmits into the
     window of a job still quarantined.
 14. If writes of an aborted attempt are still outstanding when the second
-    timeout expires, the running attempt is aborted, the job retires FAULT
-    without retry, and the entry stays quarantined until the writes
-    complete or the block is reset.
+    timeout expires, the running attempt is aborted, the fault is decided
+    without retry, the job retires FAULT by rules 6 and 12, and the entry
+    stays quarantined until the writes complete or the block is reset.
 
 B-error timing
 --------------
@@ -158,7 +161,8 @@ with the choice shown, and a choice that a counterexample forced names it
        (rule 4, LC-6, LC-7, LC-8).
    * - FAULT before drain
      - The job retires at once and the entry is held, rather than the
-       completion record waiting behind a hung interconnect (rule 12).
+       completion record waiting behind a hung interconnect (rule 12). The
+       RTL keeps this for the second timeout only.
    * - Dropping queued commands
      - All at once, so an abort never waits behind another entry's stalled
        STORE (rule 10).
@@ -415,18 +419,35 @@ otherwise.
    * - Rule
      - Refinement
    * - 12, 13 (same entry)
-     - The integrity unit restarts or retires an aborted job only when no
-       unit is busy with its entry, and the load and store engines stay busy
-       while any AXI transaction of the entry is outstanding. A retry
-       therefore never starts with a write of an older attempt outstanding,
-       the AW hold of rule 13 never stalls the store engine for the same
-       entry, and the stall named in the first open point cannot arise.
+     - The integrity unit restarts an aborted job, or decides its fault, only
+       when no unit is busy with its entry, and the load and store engines
+       stay busy while any AXI transaction of the entry is outstanding. A
+       retry therefore never starts with a write of an older attempt
+       outstanding, the AW hold of rule 13 never stalls the store engine for
+       the same entry, and the stall named in the first open point cannot
+       arise.
+   * - 12, 14 (FAULT)
+     - A job whose fault is decided by rule 12 has no read or write of its
+       aborted attempt outstanding, so it retires FAULT after they have all
+       completed and its completion record follows its writes. Only the
+       second timeout of rule 14 decides a fault with transactions
+       outstanding (cause DRAIN_TIMEOUT). That job retires FAULT without
+       waiting for them, its entry is quarantined (STATUS.QUARANTINED) until
+       they complete or the block is reset, and software must not give its
+       window to another job before QUARANTINED reads zero.
+   * - 5, 12 (region)
+     - The region of a FAULT job is freed when its fault is decided, together
+       with the push of its fault record, and before its completion record
+       is written. A job that needs that space can be admitted from then on,
+       also while the entry of a DRAIN_TIMEOUT job is quarantined, because
+       late read data of an aborted attempt is discarded and no unit writes
+       the region for it. The models leave region allocation out.
    * - 13 (other entries)
      - Not built as an AW hold. The window of a job that retired FAULT with
        cause DRAIN_TIMEOUT may still receive its old writes until its entry
-       leaves quarantine, and software must not resubmit into that window
-       before then. This closes LC-5 by a software rule that the models did
-       not check.
+       leaves quarantine, also after a later job has read or written it,
+       and software must not resubmit into that window before then. This
+       closes LC-5 by a software rule that the models did not check.
    * - 7, 8
      - The attempt number carried by commands and events is a per-entry
        counter that advances at every attempt start, including the first

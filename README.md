@@ -340,7 +340,8 @@ with its reason.
   that of the correct word (about 1 in 127 per word), and neither check sees
   a wrong row address.
 * Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
-  a later job writes the same window. The specification makes this a
+  a later job writes or reads the same window, a WAIT_PREV job of its own
+  queue included. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
   hold, and the Murphi models did not check that rule. The Murphi model of
   the store pipeline still describes one STORE step at a time.
@@ -358,11 +359,6 @@ with its reason.
   The 39 rows added since (M117 to M155) were each run against their own
   test when they were added, and the rows of changed lines again, but the
   table of 152 rows has not been run in full on the present design.
-* The Ordering table's row for a LOAD of one job and a STORE of another does
-  not carry the DRAIN_TIMEOUT exception that the row for two writers has,
-  and the lifecycle protocol does not say when a FAULT job's region is
-  freed. Its rule that a FAULT job retires without waiting for its writes
-  holds in the RTL only for DRAIN_TIMEOUT, as its own refinement table says.
 * The top-level cases do not check SEED_ADDR wrap-around, a WDOG_DEFAULT
   that expires, the fault-record overflow count, or the same-cycle rules of
   the register map (a set against a write-one-to-clear, CR_HEAD against a
