@@ -18,6 +18,10 @@ const
   SE_DEPTH    : 2;
   WINDOWS     : QUEUES * (RING - 1);
 
+  -- Software gives the window of a quarantined job to a later job only once
+  -- QUARANTINED reads zero. False shows the overtaking that the rule avoids.
+  SOFTWARE_WAITS : true;
+
 type
   queue_t    : 0..QUEUES-1;
   ring_t     : 0..RING-1;
@@ -148,15 +152,24 @@ begin
   return exists i : id_t do port[i].kind = WRITE_DATA & port[i].entry = e end;
 end;
 
--- A new attempt's AW waits for the older writes of its entry, and any AW
--- waits for the writes of another entry to the same window (quarantine).
+-- A new attempt's AW waits for the older writes of its entry. Writes of
+-- another entry to the same window are not held (software rule below).
 function held(e : entry_t; a : attempt_t) : boolean;
 begin
   return exists i : id_t do
-    port[i].kind = WRITE_DATA &
-    ((port[i].entry = e & port[i].attempt != a) |
-     (port[i].entry != e &
-      window(port[i].queue, port[i].ring) = window(tab[e].queue, tab[e].ring)))
+    port[i].kind = WRITE_DATA & port[i].entry = e & port[i].attempt != a
+  end;
+end;
+
+-- An entry whose job has faulted and whose writes are still outstanding
+-- counts in QUARANTINED.
+function quarantined() : boolean;
+begin
+  return exists e : entry_t do
+    tab[e].used & busy(e) &
+    (jobs[tab[e].queue][tab[e].ring].state = JOB_DONE |
+     jobs[tab[e].queue][tab[e].ring].state = JOB_RETIRED) &
+    jobs[tab[e].queue][tab[e].ring].status = STATUS_FAULT
   end;
 end;
 
@@ -374,9 +387,11 @@ end;
 -- Host
 -- -----------------------------------------------------------------------------
 
+-- Clearing the failed bit lets the wait-flagged job, which rewrites the
+-- window of the queue's first job, run after a fault.
 ruleset q : queue_t do
   rule "host clears failed bit"
-    queues[q].failed
+    queues[q].failed & (!SOFTWARE_WAITS | !quarantined())
   ==>
   begin
     queues[q].failed := false;
