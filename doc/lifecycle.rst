@@ -179,9 +179,10 @@ longer than five minutes. It is not part of CI.
 Properties
 ----------
 
-Both models check the following properties.
+The message model checks the following properties. The properties of the
+store pipeline model are listed in its own section.
 
-.. list-table:: Properties checked
+.. list-table:: Properties of the message model
    :header-rows: 1
    :widths: 40 60
 
@@ -191,8 +192,9 @@ Both models check the following properties.
      - Assertion when an outcome is set, and no OK outcome after an
        uncorrected error of that attempt
    * - Write order per window
-     - No write of an earlier attempt is outstanding when a write of a later
-       attempt to the same window is acknowledged
+     - No write of an earlier attempt, or of an earlier job with the same
+       window, is outstanding when a later write to the window is
+       acknowledged
    * - Ring order
      - Completion records are acknowledged in ring order per queue
    * - Entry reuse
@@ -207,7 +209,9 @@ Both models check the following properties.
        job retired, or its queue stopped) is reachable from every state
 
 Liveness assumes that every withheld B response is returned at some point,
-however late.
+however late. Both models undefine every field that is not in use (idle
+registers, free table rows, the fields of a finished job), so that states
+differing only there are counted once.
 
 Message model
 -------------
@@ -226,6 +230,25 @@ while the job waits for its writes, so errors arrive during aborts and
 retries too. Entries and write IDs are scalarsets, so rumur's symmetry
 reduction applies.
 
+The store engine holds an AW only behind older writes of its own entry, as
+the RTL does. The writes of a job that retired FAULT with DRAIN_TIMEOUT
+are not held, and the model instead follows the software rule of the
+Interface Datasheet, section Abort, fence and retry. An entry counts as
+quarantined while its job has a FAULT outcome and a write of the entry is
+outstanding, and the host clears the queue's failed bit, which is what lets
+job 2 run in job 0's window after a fault, only while no entry is
+quarantined. With this rule the write-order property holds.
+
+The constant ``SOFTWARE_WAITS`` selects the rule. Set to false, the host
+may clear the failed bit at any time, and the verifier stops after 189,540
+states with a 51-step trace of LC-5. Job 0 presents an AW, its watchdog
+expires while the B is withheld, and the second timeout retires it FAULT
+with the entry quarantined. Job 1 faults after two residue errors. The host
+clears the failed bit, job 2 takes job 1's released entry, and the B of its
+first write is returned while job 0's write is still outstanding, which
+fails the write-order assertion. The top-level test of LC-5 follows the
+software rule.
+
 It leaves out the load engine (its busy bit is taken as low), the W channel
 (AW and its beats are one action), descriptor reads and refetches, region
 allocation (every job fits), full completion rings, reset, the fault-record
@@ -238,31 +261,128 @@ model had passed 97 million states after ten minutes without finishing.
 Store pipeline model
 --------------------
 
-``vz_store_pipe.m`` advances the store engine's write tracking and the
-command processor's close and retirement logic one clock per rule, with
-their tables: per-ID trackers, the per-entry write count, attempt and
-first-error filter, the B register, the event register, the integrity input
-register, the registered busy and quiesced levels, the dispatch register,
-the store command FIFO, and the queue's tail, failed bit and record state.
-Each cycle takes AWREADY, any outstanding B with either response, and one
-side input (a compute limb finished, a residue error, a second timeout, a
-watchdog expiry during drain, or a host clear of the failed bit). The only
-stalls are AWREADY, the AW hold of rule 13 and the record-first AW
-arbitration, and the only bypass is the same-cycle error check of rule 5.
-Sizes are those of the message model.
+``vz_store_pipe.m`` advances the store engine one clock per rule, as the
+Interface Datasheet describes it in sections Store steps, Abort, fence and
+retry, and Ordering. Its state is listed below.
 
-It leaves out the compute unit (its progress and errors are inputs, and it
-quiesces at once), invalid descriptors, more than one side input per cycle,
-and the other omissions of the message model apart from event and close
-timing.
+.. list-table:: State of the store pipeline model
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Part
+     - Fields
+   * - Step records
+     - job, attempt, step, next limb, ready, in service, and the rotation
+       pointer
+   * - Job levels
+     - attempt of the latest accepted STORE, registered fence mask,
+       registered stale level (a limb entry of another attempt is
+       outstanding), registered busy level
+   * - Limb in service
+     - record, job, attempt, step, limb, burst kind, limb entry
+   * - Limb entries
+     - job, attempt, step, limb, write count, closed, error, and the job's
+       error flag
+   * - Port
+     - AW register, write trackers, burst queue between AW and the last W
+       beat, beat counter, W register with WSTRB and WLAST, B register with
+       the tracker read out
+   * - Errors
+     - first-error filter per job, event register, integrity input register
+   * - Command processor and integrity unit
+     - phase, attempt, abort mask, STOREs dispatched, limbs finished per
+       step, close_req, and two check flags (an uncorrected error or a
+       beat without strobes in the attempt)
+
+Two jobs share two step records, one port with two write trackers and two
+queue places, and two limb entries. A limb is one data burst of two beats
+and a single-beat trailer. Job 0 has a STORE of one limb chained on a
+producer and is retried once. Job 1 has a STORE of two limbs with no
+producer, so its next limb is ready at once, and an abort faults it. Each
+cycle takes AWREADY, WREADY, any B whose burst has been sent, with either
+response, and one side input: a producer limb of job 0 finished, an error
+of job 0 from another unit, or the restart or fault of an aborted job.
+
+A STORE is accepted into a free record while its job holds fewer than two.
+When the pipeline is free, the next record in rotation that is ready, not
+in service, not fenced by the abort mask and not stale takes it for one
+limb. The limb's data burst needs the AW register, a tracker, a queue place
+and a limb entry, and both bursts wait while a limb entry of the job holds
+another attempt. After its trailer the record waits for its producer or
+its next turn. W beats leave in queue order, and a beat loaded into the W
+register after the registered mask has risen carries WSTRB zero. The
+B-error path keeps the timing of section `B-error timing`_. These are the
+only stalls, and the only bypass is the close check, in which an error
+taken in the cycle of close_req already counts.
+
+The writer had to decide the following points, which the datasheet leaves
+open.
+
+* The integrity unit restarts an aborted job as soon as the store engine
+  holds no record of it and no limb of it is in service, even while its
+  writes are outstanding. The RTL restarts only when the busy bit is low,
+  which is one of the behaviours of the model, and the early restart is
+  what exercises the retry fence.
+* The trailer is issued right after the limb's data burst. The trailer's
+  parking slot and the checksum accumulators, the address generation
+  latency and the one-record-per-cycle producer polling are stalls that
+  the datasheet does not state, so they are left out. A producer limb
+  becomes ready through a side input in any cycle.
+* A limb entry of an attempt that is no longer running retires without a
+  limb report, and only the running attempt's reports count.
+
+The properties checked are listed below.
+
+.. list-table:: Properties of the store pipeline model
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - Retry fence
+     - At every AW, no write of an earlier attempt of the job is
+       outstanding, and a record of a fenced job never enters the burst
+       pipeline, so it delays no other job
+   * - Resources
+     - At most two records per job, only the limb in service holds an open
+       limb entry, and every live tracker is counted in its job's limb entry
+   * - Data
+     - A job closes OK only with no uncorrected error and every beat of the
+       attempt sent with strobes, every B is counted against the limb that
+       issued the burst, and no write error arrives for an attempt that
+       closed OK
+   * - Order
+     - W beats of a burst in order with WLAST on the last one, and the limbs
+       of a step finished in limb order
+   * - No deadlock
+     - The end state (both jobs OK or FAULT, every table empty) is
+       reachable from every state
+
+Two changed copies of the model were run to show that the fence checks
+can fail. With the stale level and the issue fence removed, the pipeline
+invariant fails, and with that invariant removed as well, the AW assertion
+fails on a retried attempt's first burst.
+
+It leaves out the load engine, more than one port, the scratchpad read side
+(every beat is ready when W takes it), the output pipeline beyond the W
+register, window and extent checks, poisoned beats, completion records and
+ring retirement, a third STORE of one job, entry reuse and quarantine, the
+watchdog and the drain timer, and more than one side input per cycle. With
+a retry of job 1 and errors of job 1 from other units, the run had passed
+1.2 million states after five minutes without finishing, and with a second
+STORE step of job 1 as well it had passed 2 million. The first version of this
+model, which ran one STORE step at a time with completion records and entry
+reuse, found LC-6 to LC-8. The present one keeps the B-error path and the
+close check of LC-6 and LC-8, and entry reuse (LC-7) is covered by its
+top-level test only.
 
 Results
 -------
 
-The results of ``make -f dv/murphi/model.mk model`` are listed below. It ran
-with eight threads on an eight-core machine shared with other jobs (load
-average about 30), so the times are upper bounds. The liveness pass is
-single-threaded and takes half or more of each run.
+The results of ``make model`` are listed below. It ran with
+``taskset -c 2-7`` on a machine shared with other jobs (load average about
+20), so the times are upper bounds. The liveness pass is single-threaded
+and takes half or more of each run.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -274,14 +394,14 @@ single-threaded and takes half or more of each run.
      - Time
      - Result
    * - ``vz_job_msg``
-     - 1,283,507
-     - 5,842,884
-     - 65 s
+     - 1,209,075
+     - 5,516,586
+     - 69 s
      - no error
    * - ``vz_store_pipe``
-     - 482,360
-     - 2,240,196
-     - 159 s
+     - 365,411
+     - 2,733,375
+     - 144 s
      - no error
 
 Counterexamples and tests

@@ -116,7 +116,7 @@ measured-results table below, each with the target that produced it.
 | `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
 | `make gls BLOCK=b`, `make gls-bfly` | the NTT unit testbench with every butterfly (bfly), or the vector unit testbench with every vector lane (vlane), replaced by the routed netlist of the block, or by the netlist named in `GLS_NET` | needs `make pnr BLOCK=b` first |
 | `make gls-integrity` | a reset check from X in Icarus and one top-level case, errors:flip_once, with the integrity unit replaced by its netlist from the unit flow | a unit synthesis and a second top-level testbench build |
-| `make model` | the Murphi models of the job lifecycle (Debian package `rumur`) | run time |
+| `make model` | the Murphi models of the job lifecycle and of the store engine's step records and write fence (Debian package `rumur`) | run time |
 
 ## Features
 
@@ -342,8 +342,12 @@ with its reason.
 * Writes of a job that retired FAULT with cause DRAIN_TIMEOUT may land after
   a later job writes the same window. The specification makes this a
   software rule (wait for STATUS.QUARANTINED to read zero) instead of an AW
-  hold, and the Murphi models did not check that rule. The Murphi model of
-  the store pipeline still describes one STORE step at a time.
+  hold. The message model checks that under this rule no later write to the
+  window is overtaken, and shows the overtaking when software does not wait.
+  The store pipeline model covers two jobs, two step records and one port,
+  and leaves out the scratchpad read side, the trailer parking slot,
+  completion records and entry reuse (Job Lifecycle Protocol, section
+  Store pipeline model).
 * The testbench takes every single-beat write into a completion ring for a
   completion record, so a STORE whose trailer lands in a completion ring
   cannot be checked, and the model rejects such a case. The case
