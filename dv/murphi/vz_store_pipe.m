@@ -17,7 +17,7 @@ const
   QUEUE       : 2;
   LIMB_SLOTS  : 2;
   RETRY_LIMIT : 1;
-  STEPS       : 2;
+  STEPS       : 1;
 
   -- side inputs, at most one per cycle
   SIDE_NONE    : 0;
