@@ -84,9 +84,9 @@ Abort and retry
     stays held by rule 7. The RTL lets it do so only after the second
     timeout (section `Implementation choices`_).
 13. The store engine holds an AW while a write of an older attempt of the
-    same entry, or a write of another entry to the same window, is
-    outstanding. The second case covers a host that resubmits into the
-    window of a job still quarantined.
+    same entry is outstanding. Writes of another entry to the same window
+    are not held. Software must not give the window of a job whose entry is
+    quarantined to another job until the entry leaves quarantine.
 14. If writes of an aborted attempt are still outstanding when the second
     timeout expires, the running attempt is aborted, the fault is decided
     without retry, the job retires FAULT by rules 6 and 12, and the entry
@@ -155,7 +155,8 @@ with the choice shown, and a choice that a counterexample forced names it
      - Tagged with the attempt and cleared at release (rules 7 and 8,
        LC-2, LC-3).
    * - AW hold
-     - Extended to other entries writing the same window (rule 13, LC-5).
+     - Same entry only. A window shared with a quarantined entry is left to
+       the software rule (rule 13, LC-5).
    * - Store busy bit
      - Counted from AW presentation and held until the error event is taken
        (rule 4, LC-6, LC-7, LC-8).
@@ -508,8 +509,7 @@ entry wait behind it until that write is acknowledged or the second timeout
 expires, which contradicts the Vierzon-FHE Architecture, section 7 ("other
 jobs and queues are not stalled"). The message model reaches this state.
 Moving the hold into the dispatcher, which would not issue such a STORE step
-until the older writes and those of a quarantined entry with the same window
-are acknowledged, removes the stall. A run of the message model with that
+until the older writes of its entry are acknowledged, removes the stall. A run of the message model with that
 change also passed every check. The test holds the B of one job's aborted
 write, runs a STORE of another queue, and expects that STORE to complete
 before the B is returned.
@@ -563,11 +563,12 @@ otherwise.
        late read data of an aborted attempt is discarded and no unit writes
        the region for it. The models leave region allocation out.
    * - 13 (other entries)
-     - Not built as an AW hold. The window of a job that retired FAULT with
-       cause DRAIN_TIMEOUT may still receive its old writes until its entry
-       leaves quarantine, also after a later job has read or written it,
-       and software must not resubmit into that window before then. This
-       closes LC-5 by a software rule that the models did not check.
+     - As in the models, no AW hold across entries. The window of a job
+       that retired FAULT with cause DRAIN_TIMEOUT may still receive its old
+       writes until its entry leaves quarantine, also after a later job has
+       read or written it, and software must not resubmit into that window
+       before then. The message model checks write order under that rule
+       and shows the overtaking without it (LC-5).
    * - 7, 8
      - The attempt number carried by commands and events is a per-entry
        counter that advances at every attempt start, including the first
