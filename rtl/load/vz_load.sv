@@ -6,7 +6,9 @@ module vz_load
   import vz_pkg::*;
   import vz_load_pkg::*;
 #(
-  parameter vz_cfg_t Cfg = VzDefaultCfg
+  parameter vz_cfg_t     Cfg           = VzDefaultCfg,
+  // longest wait of a presented beat that the scratchpad allows
+  parameter int unsigned XferWaitBound = SpadYieldAfter + 1
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -343,6 +345,7 @@ module vz_load
   logic [NumGroups-1:0][WrTagW-1:0]   wr_tag;
   logic [NumGroups-1:0]               wr_limb;
   logic [NumGroups-1:0][EntryW-1:0]   wr_entry;
+  logic [NumGroups-1:0]               wr_late;
 
   // key beats carry their landing slot instead of a limb entry
   for (genvar g = 0; g < NumGroups; g++) begin : gen_wr_split
@@ -403,7 +406,9 @@ module vz_load
     .out_r_o     (res_value)
   );
 
-  vz_load_spadwr u_spadwr (
+  vz_load_spadwr #(
+    .XferWaitBound (XferWaitBound)
+  ) u_spadwr (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .skid_valid_i  (skid_valid),
@@ -414,6 +419,7 @@ module vz_load
     .spad_wr_gnt_i (spad_wr_gnt_i),
     .wr_valid_o    (wr_valid),
     .wr_entry_o    (wr_tag),
+    .late_o        (wr_late),
     .desc_beat_o   (desc_beat_o)
   );
 
@@ -423,9 +429,10 @@ module vz_load
 
   // A job waits on the scratchpad while a group head of it is presented and
   // refused or a beat of it sits in a skid buffer, queued behind other
-  // tenants' beats. The key stream's job is held past the stream's end,
-  // because the status fields read zero once it closes while its last beats
-  // may still wait in a group.
+  // tenants' beats. Neither counts once the group of the beat is late, so a
+  // scratchpad that never grants lets the watchdog run out. The key stream's
+  // job is held past the stream's end, because the status fields read zero
+  // once it closes while its last beats may still wait in a group.
   logic [NumJobs-1:0] refused_d;
   logic [NumJobs-1:0] refused_q;
   logic [JobW-1:0]    key_job_q;
@@ -437,13 +444,15 @@ module vz_load
   always_comb begin
     refused_d = '0;
     for (int g = 0; g < NumGroups; g++) begin
-      if (spad_wr_req_o.en[g*BeatWords] && !spad_wr_gnt_i[g]) begin
-        refused_d[tag_job(wr_tag[g])] = 1'b1;
+      if (!wr_late[g]) begin
+        if (spad_wr_req_o.en[g*BeatWords] && !spad_wr_gnt_i[g]) begin
+          refused_d[tag_job(wr_tag[g])] = 1'b1;
+        end
       end
     end
     for (int p = 0; p < AxiPorts; p++) begin
       for (int e = 0; e < SkidDepth; e++) begin
-        if (skid_valid[p][e] && !skid_beat[p][e].desc) begin
+        if (skid_valid[p][e] && !skid_beat[p][e].desc && !wr_late[skid_beat[p][e].group]) begin
           refused_d[tag_job(skid_beat[p][e].entry)] = 1'b1;
         end
       end

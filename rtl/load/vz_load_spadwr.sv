@@ -5,7 +5,10 @@
 module vz_load_spadwr
   import vz_pkg::*;
   import vz_load_pkg::*;
-(
+#(
+  // longest wait of a presented beat that the scratchpad allows
+  parameter int unsigned XferWaitBound = SpadYieldAfter + 1
+) (
   input  logic                                                     clk_i,
   input  logic                                                     rst_ni,
 
@@ -20,6 +23,7 @@ module vz_load_spadwr
   input  logic       [NumGroups-1:0]                               spad_wr_gnt_i,
   output logic       [NumGroups-1:0]                               wr_valid_o,
   output logic       [NumGroups-1:0][WrTagW-1:0]                   wr_entry_o,
+  output logic       [NumGroups-1:0]                               late_o,
 
   // descriptor beats
   output desc_beat_t                                               desc_beat_o
@@ -343,6 +347,42 @@ module vz_load_spadwr
   end
 
   // ===========================================================================
+  // Waits of the group heads
+  // ===========================================================================
+
+  // Each group counts the cycles in which its head was refused, as the
+  // scratchpad does, and clears on the grant. The write side is blocked only
+  // by the clear sweep, which ends before any job is admitted, so every
+  // refusal counts. The group is late once that count, this cycle included,
+  // passes the bound, which only a scratchpad that breaks its bound allows.
+  localparam int unsigned WaitW = $clog2(XferWaitBound + 2);
+
+  logic [NumGroups-1:0][WaitW-1:0] wait_q;
+  logic [NumGroups-1:0]            lost;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      lost[g]   = head_valid[g] && !spad_wr_gnt_i[g];
+      late_o[g] = (wait_q[g] > WaitW'(XferWaitBound)) ||
+                  ((wait_q[g] == WaitW'(XferWaitBound)) && lost[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < NumGroups; g++) begin
+        if (!lost[g]) begin
+          wait_q[g] <= '0;
+        end else if (wait_q[g] != '1) begin
+          wait_q[g] <= wait_q[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Descriptor beats
   // ===========================================================================
 
@@ -431,6 +471,9 @@ module vz_load_spadwr
 
     a_queue_packed: assert property (@(posedge clk_i) disable iff (!rst_ni)
       q_valid_q[g][GroupDepth-1] |-> q_valid_q[g][0]);
+
+    a_wait_presented: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wait_q[g] != '0) |-> head_valid[g]);
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -29,6 +29,7 @@ module vz_spad
   // transfer clients, one grant per 16-bank group
   input  spad_rd_req_t                    xfer_rd_req_i,
   output logic         [  SpadGroups-1:0] xfer_rd_gnt_o,
+  output logic                            xfer_rd_block_o,
   output spad_rd_rsp_t                    xfer_rd_rsp_o,
 
   input  spad_wr_req_t                    xfer_wr_req_i,
@@ -118,8 +119,9 @@ module vz_spad
     .yield_beats_o(rd_yield_beats)
   );
 
-  assign rd_gnt_o      = rd_gnt;
-  assign xfer_rd_gnt_o = xfer_rd_gnt;
+  assign rd_gnt_o        = rd_gnt;
+  assign xfer_rd_gnt_o   = xfer_rd_gnt;
+  assign xfer_rd_block_o = scrub_rd_force || !clear_done_q;
 
   // ===========================================================================
   // Write arbitration

@@ -6,7 +6,9 @@ module vz_store
   import vz_pkg::*;
   import vz_store_pkg::*;
 #(
-  parameter vz_cfg_t Cfg = VzDefaultCfg
+  parameter vz_cfg_t     Cfg           = VzDefaultCfg,
+  // longest wait of a presented beat that the scratchpad allows
+  parameter int unsigned XferWaitBound = SpadYieldAfter + 1
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -35,6 +37,7 @@ module vz_store
   // scratchpad read client, one grant per group
   output spad_rd_req_t                spad_rd_req_o,
   input  logic [SpadGroups-1:0]       spad_rd_gnt_i,
+  input  logic                        spad_rd_block_i,
   input  spad_rd_rsp_t                spad_rd_rsp_i,
   output logic [NumJobs-1:0]          xfer_refused_o,
   output logic [NumJobs-1:0]          turn_wait_o,
@@ -280,21 +283,24 @@ module vz_store
 
   logic [NumJobs-1:0] rd_granted;
 
-  vz_store_rdsched u_rdsched (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .rd_valid_i    (rd_valid),
-    .rd_req_i      (rd_req),
-    .rd_take_o     (rd_take),
-    .spad_rd_req_o (spad_rd_req_o),
-    .spad_rd_gnt_i (spad_rd_gnt_i),
-    .spad_rd_rsp_i (spad_rd_rsp_i),
-    .land_valid_o  (land_valid),
-    .land_tag_o    (land_tag),
-    .land_data_o   (land_data),
-    .land_poison_o (land_poison),
-    .refused_o     (xfer_refused_o),
-    .granted_o     (rd_granted)
+  vz_store_rdsched #(
+    .XferWaitBound (XferWaitBound)
+  ) u_rdsched (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rd_valid_i      (rd_valid),
+    .rd_req_i        (rd_req),
+    .rd_take_o       (rd_take),
+    .spad_rd_req_o   (spad_rd_req_o),
+    .spad_rd_gnt_i   (spad_rd_gnt_i),
+    .spad_rd_block_i (spad_rd_block_i),
+    .spad_rd_rsp_i   (spad_rd_rsp_i),
+    .land_valid_o    (land_valid),
+    .land_tag_o      (land_tag),
+    .land_data_o     (land_data),
+    .land_poison_o   (land_poison),
+    .refused_o       (xfer_refused_o),
+    .granted_o       (rd_granted)
   );
 
   vz_store_csum u_csum (

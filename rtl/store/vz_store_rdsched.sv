@@ -5,7 +5,10 @@
 module vz_store_rdsched
   import vz_pkg::*;
   import vz_store_pkg::*;
-(
+#(
+  // longest wait of a presented beat that the scratchpad allows
+  parameter int unsigned XferWaitBound = SpadYieldAfter + 1
+) (
   input  logic                                             clk_i,
   input  logic                                             rst_ni,
 
@@ -17,6 +20,7 @@ module vz_store_rdsched
   // scratchpad read client, one grant per group
   output spad_rd_req_t                                     spad_rd_req_o,
   input  logic      [SpadGroups-1:0]                       spad_rd_gnt_i,
+  input  logic                                             spad_rd_block_i,
   input  spad_rd_rsp_t                                     spad_rd_rsp_i,
 
   // beats read, by group
@@ -25,7 +29,7 @@ module vz_store_rdsched
   output logic      [SpadGroups-1:0][AxiDataW-1:0]         land_data_o,
   output logic      [SpadGroups-1:0]                       land_poison_o,
 
-  // jobs with a beat refused or granted in the cycle before
+  // jobs with a beat waiting within the bound or granted in the cycle before
   output logic      [NumJobs-1:0]                          refused_o,
   output logic      [NumJobs-1:0]                          granted_o
 );
@@ -157,25 +161,64 @@ module vz_store_rdsched
   end
 
   // ===========================================================================
+  // Waits of the group beats
+  // ===========================================================================
+
+  // Each group counts the cycles in which its beat was refused and the side
+  // was not blocked, as the scratchpad does, and clears on the grant. The
+  // group is late once that count, this cycle included, passes the bound,
+  // which only a scratchpad that breaks its bound allows.
+  localparam int unsigned WaitW = $clog2(XferWaitBound + 2);
+
+  logic [SpadGroups-1:0][WaitW-1:0] wait_q;
+  logic [SpadGroups-1:0]            lost;
+  logic [SpadGroups-1:0]            late;
+
+  always_comb begin
+    for (int g = 0; g < SpadGroups; g++) begin
+      lost[g] = slot_valid_q[g] && !spad_rd_gnt_i[g] && !spad_rd_block_i;
+      late[g] = (wait_q[g] > WaitW'(XferWaitBound)) ||
+                ((wait_q[g] == WaitW'(XferWaitBound)) && lost[g]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        if (!slot_valid_q[g] || spad_rd_gnt_i[g]) begin
+          wait_q[g] <= '0;
+        end else if (lost[g] && (wait_q[g] != '1)) begin
+          wait_q[g] <= wait_q[g] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Refused beats by job
   // ===========================================================================
 
   // A job waits on the scratchpad while a group presents a beat of it and is
-  // refused, or a port offers a beat of it that the group does not take, queued
-  // behind another port's beat. Registered to keep the grant off the watchdog
-  // path.
+  // refused, or a port offers a beat of it that the group does not take,
+  // queued behind another port's beat. Neither counts once the group is
+  // late, so a scratchpad that never grants lets the watchdog run out.
+  // Registered to keep the grant off the watchdog path.
   logic [NumJobs-1:0] refused_d;
   logic [NumJobs-1:0] refused_q;
 
   always_comb begin
     refused_d = '0;
     for (int g = 0; g < SpadGroups; g++) begin
-      if (slot_valid_q[g] && !spad_rd_gnt_i[g]) begin
-        refused_d[slot_job_q[g]] = 1'b1;
-      end
-      for (int p = 0; p < AxiPorts; p++) begin
-        if (rd_valid_i[p][g] && !rd_take_o[p][g]) begin
-          refused_d[rd_req_i[p][g].job] = 1'b1;
+      if (!late[g]) begin
+        if (slot_valid_q[g] && !spad_rd_gnt_i[g]) begin
+          refused_d[slot_job_q[g]] = 1'b1;
+        end
+        for (int p = 0; p < AxiPorts; p++) begin
+          if (rd_valid_i[p][g] && !rd_take_o[p][g]) begin
+            refused_d[rd_req_i[p][g].job] = 1'b1;
+          end
         end
       end
     end
@@ -323,6 +366,9 @@ module vz_store_rdsched
     (rd_take_o & ~rd_valid_i) == '0);
 
   for (genvar g = 0; g < SpadGroups; g++) begin : g_group_check
+    a_wait_presented: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (wait_q[g] != '0) |-> slot_valid_q[g]);
+
     a_slot_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_valid_q[g] && !spad_rd_gnt_i[g] |=>
         slot_valid_q[g] && $stable(slot_tag_q[g]) && $stable(slot_row_q[g]));

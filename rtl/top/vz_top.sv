@@ -114,6 +114,7 @@ module vz_top
   logic         [NumCompute-1:0]   spad_wr_gnt;
   spad_rd_req_t                    store_rd_req;
   logic         [SpadGroups-1:0]   store_rd_gnt;
+  logic                            store_rd_block;
   spad_rd_rsp_t                    store_rd_rsp;
   spad_wr_req_t                    load_wr_req;
   logic         [SpadGroups-1:0]   load_wr_gnt;
@@ -212,7 +213,8 @@ module vz_top
   // ===========================================================================
 
   vz_load #(
-    .Cfg (Cfg)
+    .Cfg           (Cfg),
+    .XferWaitBound (XferWaitBound)
   ) u_load (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -253,7 +255,8 @@ module vz_top
   // ===========================================================================
 
   vz_store #(
-    .Cfg (Cfg)
+    .Cfg           (Cfg),
+    .XferWaitBound (XferWaitBound)
   ) u_store (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -274,6 +277,7 @@ module vz_top
     .cpl_rsp_o       (cpl_rsp),
     .spad_rd_req_o   (store_rd_req),
     .spad_rd_gnt_i   (store_rd_gnt),
+    .spad_rd_block_i (store_rd_block),
     .spad_rd_rsp_i   (store_rd_rsp),
     .xfer_refused_o  (store_refused),
     .turn_wait_o     (store_turn_wait),
@@ -298,22 +302,23 @@ module vz_top
     .NumWrCompute  (NumCompute),
     .XferWaitBound (XferWaitBound)
   ) u_spad (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .regs_i        (regs),
-    .rd_req_i      (spad_rd_req),
-    .rd_gnt_o      (spad_rd_gnt),
-    .rd_rsp_o      (spad_rd_rsp),
-    .wr_req_i      (spad_wr_req),
-    .wr_gnt_o      (spad_wr_gnt),
-    .xfer_rd_req_i (store_rd_req),
-    .xfer_rd_gnt_o (store_rd_gnt),
-    .xfer_rd_rsp_o (store_rd_rsp),
-    .xfer_wr_req_i (load_wr_req),
-    .xfer_wr_gnt_o (load_wr_gnt),
-    .clear_done_o  (spad_clear_done),
-    .ecc_corr_o    (ecc_corr[EccSpad]),
-    .err_event_o   (err_event[ErrSpad])
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .regs_i          (regs),
+    .rd_req_i        (spad_rd_req),
+    .rd_gnt_o        (spad_rd_gnt),
+    .rd_rsp_o        (spad_rd_rsp),
+    .wr_req_i        (spad_wr_req),
+    .wr_gnt_o        (spad_wr_gnt),
+    .xfer_rd_req_i   (store_rd_req),
+    .xfer_rd_gnt_o   (store_rd_gnt),
+    .xfer_rd_block_o (store_rd_block),
+    .xfer_rd_rsp_o   (store_rd_rsp),
+    .xfer_wr_req_i   (load_wr_req),
+    .xfer_wr_gnt_o   (load_wr_gnt),
+    .clear_done_o    (spad_clear_done),
+    .ecc_corr_o      (ecc_corr[EccSpad]),
+    .err_event_o     (err_event[ErrSpad])
   );
 
   // ===========================================================================

@@ -13,6 +13,7 @@ module vz_store_rdsched_groups
   output logic         [AxiPorts-1:0][SpadGroups-1:0] rd_take_o,
   output spad_rd_req_t                             spad_rd_req_o,
   input  logic         [SpadGroups-1:0]            spad_rd_gnt_i,
+  input  logic                                     spad_rd_block_i,
   input  spad_rd_rsp_t                             spad_rd_rsp_i,
   output logic         [SpadGroups-1:0]            land_valid_o,
   output st_rdtag_t    [SpadGroups-1:0]            land_tag_o,
@@ -35,18 +36,19 @@ module vz_store_rdsched_groups
   end
 
   vz_store_rdsched u_sched (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .rd_valid_i    (rd_valid_i),
-    .rd_req_i      (rd_req_i),
-    .rd_take_o     (rd_take_o),
-    .spad_rd_req_o (spad_rd_req_o),
-    .spad_rd_gnt_i (spad_rd_gnt_i),
-    .spad_rd_rsp_i (spad_rd_rsp_i),
-    .land_valid_o  (land_valid_o),
-    .land_tag_o    (land_tag_o),
-    .land_data_o   (land_data),
-    .land_poison_o (land_poison_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rd_valid_i      (rd_valid_i),
+    .rd_req_i        (rd_req_i),
+    .rd_take_o       (rd_take_o),
+    .spad_rd_req_o   (spad_rd_req_o),
+    .spad_rd_gnt_i   (spad_rd_gnt_i),
+    .spad_rd_block_i (spad_rd_block_i),
+    .spad_rd_rsp_i   (spad_rd_rsp_i),
+    .land_valid_o    (land_valid_o),
+    .land_tag_o      (land_tag_o),
+    .land_data_o     (land_data),
+    .land_poison_o   (land_poison_o)
   );
 
   assign land_group0_data_o = land_data[0];

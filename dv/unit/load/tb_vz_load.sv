@@ -829,8 +829,10 @@ module tb_vz_load;
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its writes
   // take one half of the banks (groups 0-3 or 4-7) in the order 0, 1, 1, 0.
-  // A held group is refused in 12 of every 16 cycles.
+  // A held group is refused in 12 of every 16 cycles. A held grant refuses
+  // every group.
   int held_group;
+  bit grant_hold = 1'b0;
 
   assign ntt_half = cycle[0] ^ cycle[1];
 
@@ -838,8 +840,59 @@ module tb_vz_load;
     for (int g = 0; g < SpadGroups; g++) begin
       spad_gnt[g] = spad_req.valid && spad_req.en[g*BeatWords] && gnt_roll[g] &&
                     !(ntt_beside && (g / 4 == int'(ntt_half))) &&
-                    !(g == held_group && cycle % 16 < 12);
+                    !(g == held_group && cycle % 16 < 12) && !grant_hold;
     end
+  end
+
+  // Waits of the group heads, counted as the scratchpad counts them. While a
+  // test sets wait_exact for its one job, the job must be reported in the
+  // cycle after a head was refused, or a skid buffer held a limb beat for a
+  // group, whose wait up to that cycle is within the bound, and in no other.
+  // The write client's late flag of every group must follow the same count.
+  localparam int unsigned WaitBound = SpadYieldAfter + 1;
+
+  bit          wait_exact = 1'b0;
+  int          wait_job = 0;
+  int unsigned group_wait [SpadGroups];
+  bit          wait_due_q = 1'b0;
+  int unsigned wait_wrong = 0;
+
+  always @(posedge clk) begin
+    bit due;
+    bit late [SpadGroups];
+    due = 1'b0;
+    if (!rst_n) begin
+      foreach (group_wait[g]) group_wait[g] = 0;
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        bit          lost;
+        int unsigned upto;
+        lost          = spad_req.valid && spad_req.en[g*BeatWords] && !spad_gnt[g];
+        upto          = group_wait[g] + int'(lost);
+        late[g]       = upto > WaitBound;
+        if (wait_exact && (dut.wr_late[g] != late[g])) begin
+          wait_wrong++;
+          $display("%0d: group %0d late flag %0b after a wait of %0d", cycle, g, dut.wr_late[g],
+                   upto);
+        end
+        due          |= lost && !late[g];
+        group_wait[g] = lost ? upto : 0;
+      end
+      for (int p = 0; p < AxiPorts; p++) begin
+        for (int e = 0; e < vz_load_pkg::SkidDepth; e++) begin
+          due |= dut.skid_valid[p][e] && !dut.skid_beat[p][e].desc &&
+                 !late[dut.skid_beat[p][e].group];
+        end
+      end
+      if (wait_exact && (refused != (wait_due_q ? NumJobs'(1) << wait_job : '0))) begin
+        wait_wrong++;
+        if (wait_wrong <= 3) begin
+          $display("%0d: refused %h, expected job %0d %0s", cycle, refused, wait_job,
+                   wait_due_q ? "waiting" : "not waiting");
+        end
+      end
+    end
+    wait_due_q <= due;
   end
 
   // Ages of the skid entries, kept from the skid valids and takes. A beat
@@ -2007,6 +2060,61 @@ module tb_vz_load;
     traffic(70, 85, 75, 10, 120);
   endtask
 
+  // Holds every grant for a number of cycles, once a group head is presented,
+  // and counts the cycles of the hold in which the job is reported waiting,
+  // in all and in the last 16.
+  task automatic hold_grants(input int cycles, input int job, output int seen,
+                             output int seen_last);
+    seen      = 0;
+    seen_last = 0;
+    @(negedge clk);
+    while (!spad_req.valid) @(negedge clk);
+    grant_hold = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge clk);
+      #0.1;
+      if (refused == (NumJobs'(1) << job)) begin
+        seen++;
+        if (i >= cycles - 16) seen_last++;
+      end
+      @(negedge clk);
+    end
+    grant_hold = 1'b0;
+  endtask
+
+  // Grants held for the bound keep a job reported as waiting in every cycle.
+  // Held past the bound, the report stops once the heads and the beats
+  // behind them are late, so that a scratchpad that never grants lets the
+  // watchdog run.
+  task automatic t_refused_bound;
+    LoadCase c;
+    int      seen;
+    int      seen_last;
+    c = new("refused bound", 31, 12, 3, 60, 4);
+    build_case(c);
+    traffic(100, 100, 100, 10, 60);
+    wait_job   = 31;
+    wait_wrong = 0;
+    wait_exact = 1'b1;
+    send_case(c);
+    for (int k = 0; k < 4; k++) begin
+      wait_cycles(4);
+      hold_grants(WaitBound, 31, seen, seen_last);
+      check(seen == WaitBound, $sformatf("refused bound: reported in %0d of %0d held cycles", seen,
+                                         WaitBound));
+    end
+    wait_cycles(4);
+    hold_grants(80, 31, seen, seen_last);
+    check(seen >= WaitBound, $sformatf("refused bound: reported in %0d of 80 held cycles", seen));
+    check(seen_last == 0, $sformatf("refused bound: reported in %0d of the last 16 held cycles",
+                                    seen_last));
+    traffic(70, 85, 75, 10, 120);
+    wait_done(c, 40000);
+    wait_exact = 1'b0;
+    check(wait_wrong == 0, $sformatf("refused bound: %0d cycles reported unlike the group waits",
+                                     wait_wrong));
+  endtask
+
   // ===========================================================================
   // Key stream and constant block tests
   // ===========================================================================
@@ -2441,6 +2549,7 @@ module tb_vz_load;
     if (selected("throughput")) t_throughput();
     if (selected("beside_ntt")) t_beside_ntt();
     if (selected("oldest_first")) t_oldest_first();
+    if (selected("refused_bound")) t_refused_bound();
     if (selected("key_ring")) t_key_ring();
     if (selected("key_limbs")) t_key_limbs();
     if (selected("key_range")) t_key_range();

@@ -38,6 +38,7 @@ module tb_vz_store;
   cpl_rsp_t                 cpl_rsp;
   spad_rd_req_t             spad_req;
   logic    [SpadGroups-1:0] spad_gnt;
+  logic                     spad_block = 1'b0;
   logic    [NumJobs-1:0]    refused;
   logic    [NumJobs-1:0]    turn_wait;
   spad_rd_rsp_t             spad_rsp;
@@ -71,6 +72,7 @@ module tb_vz_store;
     .cpl_rsp_o       (cpl_rsp),
     .spad_rd_req_o   (spad_req),
     .spad_rd_gnt_i   (spad_gnt),
+    .spad_rd_block_i (spad_block),
     .spad_rd_rsp_i   (spad_rsp),
     .xfer_refused_o  (refused),
     .turn_wait_o     (turn_wait),
@@ -198,6 +200,7 @@ module tb_vz_store;
   // ===========================================================================
 
   int unsigned grant_pct = 80;
+  bit          grant_hold = 0;
   bit          ntt_beside = 0;
   logic [SpadGroups-1:0] grant_roll;
   bit              poison_on = 0;
@@ -254,18 +257,67 @@ module tb_vz_store;
 
   // Every group of 16 banks is granted on its own. Beside an NTT, its reads
   // take the even groups and the odd groups in alternate cycles. A held group
-  // is refused in 12 of every 16 cycles.
+  // is refused in 12 of every 16 cycles. A held grant or a blocked cycle
+  // refuses every group.
   int held_group = -1;
 
   always_comb begin
     for (int g = 0; g < SpadGroups; g++) begin
       spad_gnt[g] = spad_req.valid && spad_req.en[g*BeatWords] && grant_roll[g] &&
                     !(ntt_beside && (g % 2 == int'(cycle % 2))) &&
-                    !(g == held_group && cycle % 16 < 12);
+                    !(g == held_group && cycle % 16 < 12) && !grant_hold && !spad_block;
     end
     for (int bk = 0; bk < NumBanks; bk++) begin
       gnt_banks[bk] = spad_gnt[bk/BeatWords];
     end
+  end
+
+  // Waits of the group beats, counted as the scratchpad counts them. While a
+  // test sets wait_exact for its one job, the job must be reported in the
+  // cycle after a group beat was refused, or an offer was left in a group,
+  // whose wait up to that cycle is within the bound, and in no other. The
+  // read client's late flag of every group must follow the same count.
+  localparam int unsigned WaitBound = SpadYieldAfter + 1;
+
+  bit          wait_exact = 0;
+  int          wait_job = 0;
+  int unsigned group_wait [SpadGroups];
+  bit          wait_due_q = 0;
+  int unsigned wait_wrong = 0;
+
+  always @(posedge clk) begin
+    bit due;
+    due = 1'b0;
+    if (!rst_n) begin
+      foreach (group_wait[g]) group_wait[g] = 0;
+    end else begin
+      for (int g = 0; g < SpadGroups; g++) begin
+        bit          shown;
+        bit          lost;
+        int unsigned upto;
+        shown = spad_req.valid && spad_req.en[g*BeatWords];
+        lost  = shown && !spad_gnt[g];
+        upto  = group_wait[g] + int'(lost && !spad_block);
+        if (wait_exact && (dut.u_rdsched.late[g] != (upto > WaitBound))) begin
+          wait_wrong++;
+          $display("%0d: group %0d late flag %0b after a wait of %0d", cycle, g,
+                   dut.u_rdsched.late[g], upto);
+        end
+        if (upto <= WaitBound) begin
+          due |= lost;
+          for (int p = 0; p < Ports; p++) due |= dut.rd_valid[p][g] && !dut.rd_take[p][g];
+        end
+        group_wait[g] = (shown && !spad_gnt[g]) ? upto : 0;
+      end
+      if (wait_exact && (refused != (wait_due_q ? NumJobs'(1) << wait_job : '0))) begin
+        wait_wrong++;
+        if (wait_wrong <= 3) begin
+          $display("%0d: refused %h, expected job %0d %0s", cycle, refused, wait_job,
+                   wait_due_q ? "waiting" : "not waiting");
+        end
+      end
+    end
+    wait_due_q <= due;
   end
 
   // Ages of the port offers, kept from the offer valids and takes. A group
@@ -1805,30 +1857,98 @@ module tb_vz_store;
     return s;
   endfunction
 
+  // Holds every grant for a number of cycles, once a group beat is presented,
+  // with the cycles from block_from to block_to blocked. Counts the cycles of
+  // the hold in which the job is reported waiting, in all and in the last 16.
+  task automatic hold_grants(input int cycles, input int block_from, input int block_to,
+                             input int job, output int seen, output int seen_last);
+    seen      = 0;
+    seen_last = 0;
+    @(negedge clk);
+    while (!spad_req.valid) @(negedge clk);
+    grant_hold = 1;
+    for (int i = 0; i < cycles; i++) begin
+      spad_block = (i >= block_from) && (i < block_to);
+      @(posedge clk);
+      #1;
+      if (refused == (NumJobs'(1) << job)) begin
+        seen++;
+        if (i >= cycles - 16) seen_last++;
+      end
+      @(negedge clk);
+    end
+    grant_hold = 0;
+    spad_block = 1'b0;
+  endtask
+
   // A beat refused by the scratchpad is reported for its job in every cycle
-  // it waits.
+  // it waits within the bound.
   task automatic t_refused_report();
     tb_step_t   s;
     bit [511:0] e[longint unsigned];
-    int         seen = 0;
+    int         seen;
+    int         seen_last;
+    int         total = 0;
     s = default_step(12);
     s.limbs = 2;
     s.page  = 240;
     expect_step(s, e);
     limbs_seen[12] = 0;
     send_step(s);
-    while (!spad_req.valid) @(posedge clk);
-    grant_pct = 0;
-    repeat (4) @(posedge clk);
-    repeat (60) begin
-      @(posedge clk);
-      if (refused == (NumJobs'(1) << 12)) seen++;
+    grant_pct = 100;
+    repeat (6) begin
+      repeat (4) @(posedge clk);
+      hold_grants(WaitBound, 0, 0, 12, seen, seen_last);
+      total += seen;
     end
-    check(seen == 60, $sformatf("refused beats reported in %0d of 60 cycles", seen));
+    check(total == 6 * WaitBound, $sformatf("refused beats reported in %0d of %0d cycles",
+                                             total, 6 * WaitBound));
     grant_pct = 80;
     wait_idle(12);
     check(limbs_seen[12] == 2, "step with refused beats reports every limb");
     compare_mem(e, "step with refused beats");
+  endtask
+
+  // Grants held for the bound, with blocked cycles among them, keep a job
+  // reported as waiting in every cycle. Held past the bound, the report
+  // stops, so that a scratchpad that never grants lets the watchdog run.
+  task automatic t_refused_bound();
+    tb_step_t   s;
+    bit [511:0] e[longint unsigned];
+    int         seen;
+    int         seen_last;
+    s = default_step(13);
+    s.limbs = 2;
+    s.page  = 250;
+    expect_step(s, e);
+    limbs_seen[13] = 0;
+    wait_job       = 13;
+    wait_wrong     = 0;
+    wait_exact     = 1;
+    send_step(s);
+    grant_pct = 100;
+    repeat (4) @(posedge clk);
+    hold_grants(WaitBound + 3, 2, 5, 13, seen, seen_last);
+    check(seen == WaitBound + 3, $sformatf(
+          "wait within the bound, three cycles blocked: reported in %0d of %0d cycles", seen,
+          WaitBound + 3));
+    repeat (4) @(posedge clk);
+    hold_grants(WaitBound + 2, WaitBound, WaitBound + 2, 13, seen, seen_last);
+    check(seen == WaitBound + 2, $sformatf(
+          "wait at the bound, two cycles blocked: reported in %0d of %0d cycles", seen,
+          WaitBound + 2));
+    repeat (4) @(posedge clk);
+    hold_grants(80, 0, 0, 13, seen, seen_last);
+    check(seen >= WaitBound, $sformatf("grants held for 80 cycles: reported in %0d cycles", seen));
+    check(seen_last == 0, $sformatf(
+          "grants held past the bound: reported in %0d of the last 16 cycles", seen_last));
+    grant_pct = 80;
+    wait_idle(13);
+    wait_exact = 0;
+    check(wait_wrong == 0, $sformatf("%0d cycles reported unlike the waits of the groups",
+                                     wait_wrong));
+    check(limbs_seen[13] == 2, "step held past the bound reports every limb");
+    compare_mem(e, "step held past the bound");
   endtask
 
   // Eight ready STOREs are served limb by limb in rotation. A job waiting
@@ -2032,6 +2152,7 @@ module tb_vz_store;
     if (selected("reset_many")) t_reset_many();
     if (selected("all_records")) t_all_records();
     if (selected("refused_report")) t_refused_report();
+    if (selected("refused_bound")) t_refused_bound();
     if (selected("turn_rotation")) t_turn_rotation();
     if (selected("turn_stalled")) t_turn_stalled();
     if (selected("b_never")) t_b_never();
