@@ -553,6 +553,10 @@ admission, retirement and abort are listed below.
    * - Watchdog counts only running steps
      - Abort, fence and retry
      - queues:wdog_queued
+   * - Transfer beats exempt the watchdog only while their group's wait is
+       within the scratchpad's bound, blocked cycles left out
+     - Abort, fence and retry, Job state
+     - test-load (refused_bound), test-store (refused_report, refused_bound)
    * - STORE steps of several jobs served in rotation
      - Store steps, Ordering
      - ordering:store_rotation (rotation), storeq:behind_ntt and

@@ -1680,9 +1680,12 @@ the job finishing a limb, restarting at every limb finished. A step is running
 from its start until its last limb finishes, except while it waits for its
 producer's next limb, so time spent queued behind other jobs does not count. A
 cycle in which a transfer beat of the job waits for the scratchpad does not
-count either: a beat presented and refused lost that cycle to another tenant's
-compute request or to another job's beat, and a beat held in the engine's
-buffers and not yet presented waits behind other jobs' beats. Nor does a
+count either, as long as the wait stays within the scratchpad's bound (section
+`Job state`_). A beat presented and refused lost that cycle to another
+tenant's compute request or to another job's beat, and a beat held in the
+engine's buffers waits behind other jobs' beats. A beat that waits past the
+bound no longer exempts the cycle, so a scratchpad that stops granting lets
+the watchdog expire. Nor does a
 cycle in which a STORE step of the job has its next limb ready and waits for
 its turn in the store engine while the engine moves another job's data. The
 engine moves another job's data when a scratchpad read grant or a W beat of
@@ -1995,7 +1998,9 @@ constants are ``SpadYieldAfter`` (7), ``SpadYieldBeats`` (8) and
 
 A forced scrub slot blocks the read side for one cycle, and the clear sweep
 blocks both sides. Blocked cycles count neither as lost cycles nor as yielded
-cycles. A compute client keeps an ungranted request presented or replaces
+cycles. The scratchpad drives ``xfer_rd_block`` high in every blocked cycle of
+the read side, so that the store engine counts the waits of its beats as the
+scratchpad does. A compute client keeps an ungranted request presented or replaces
 it, and a request held valid is granted within NumClients+2 cycles that are
 neither blocked nor cycles in which it is held back for a transfer. A
 transfer client keeps a beat presented until it is granted.
@@ -2108,11 +2113,17 @@ starting work of a masked entry within the abort bound, drop its queued
 commands and release ``busy[j]`` when it has left their pipelines.
 
 The load and store engines each drive ``xfer_refused[j]``, set while a
-transfer beat of entry j waits for the scratchpad, as listed below. The
-integrity unit takes the OR of the two vectors and does not count a cycle in
-which it is set against the watchdog of entry j. The vector is registered in
-the engines, so it follows the wait by one cycle, which shifts the cycles left
-out of the count but not their number.
+transfer beat of entry j waits for the scratchpad within the scratchpad's
+bound. Each engine counts the wait of every group of its client as the
+scratchpad counts it: the cycles in which the beat that the group presents
+was refused and the side was not blocked, from the cycle the beat was first
+presented up to and including the present cycle. A group is late in a cycle
+in which this count exceeds 8 (SpadYieldAfter + 1, the longest wait of a
+transfer beat beside any mix of compute forms). The write side is blocked
+only by the clear sweep, which ends before any job is admitted, so the load
+engine counts every refused cycle. The store engine leaves out the cycles in
+which ``xfer_rd_block`` is high. A beat presented in a late group and the
+beats held behind it do not set the bit, as listed below.
 
 .. list-table:: Transfer beats waiting for the scratchpad
    :header-rows: 1
@@ -2121,12 +2132,24 @@ out of the count but not their number.
      - ``xfer_refused[j]`` is set in the cycle after
    * - load
      - a group head of the write client held a beat of entry j (a LOAD limb
-       of the entry's context, or key material of the entry) and its group
-       was not granted, or a skid buffer held such a beat
+       of the entry's context, or key material of the entry), its group was
+       not granted and was not late, or a skid buffer held such a beat for a
+       group that was not late
    * - store
-     - a group of the read client presented a beat of a burst of entry j and
-       was not granted, or a port offered a beat of entry j to a group that
-       took another port's beat or none
+     - a group of the read client presented a beat of a burst of entry j,
+       was not granted and was not late, or a port offered a beat of entry j
+       to a group that took another port's beat or none and was not late
+
+A scratchpad that meets its bound never makes a group late, so the bit and
+the budgets of section `Scratchpad clients`_ are the same as without the
+count. A group that is refused for longer, for example behind an arbiter
+that never grants it, stops exempting every beat in it and every beat
+buffered for it, and the jobs whose beats wait only there count again. A
+group without a presented beat is never late. The integrity unit takes the OR
+of the two vectors and does not count a cycle in which it is set against the
+watchdog of entry j. The vector is registered in the engines, so it follows
+the wait by one cycle, which shifts the cycles left out of the count but not
+their number.
 
 The store engine also drives ``turn_wait[j]``. It is set two cycles after a
 cycle in which a STORE step of entry j had its next limb ready and waited for
