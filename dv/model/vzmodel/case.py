@@ -98,6 +98,8 @@ class Job:
         self.check_detail = False
         # first page of the job's region, where the case fixes it (a job alone)
         self.first_page = None
+        # moduli that software writes valid again before the job is rung
+        self.moduli_rewritten = set()
 
     @property
     def n(self):
@@ -298,6 +300,9 @@ class Case:
         self.check_detail = False
         # software pops no fault record until every completion is in
         self.faults_unread = False
+        # the jobs fault one after another, so the queue keeps the first
+        # records pushed and their ring index and tag are known
+        self.faults_in_order = False
         # (queue, ring index) of records that timing chooses between two forms;
         # the host checks them from the ring, so the memory compare leaves out
         # their status, cause and detail words

@@ -83,6 +83,9 @@ class Outcome:
         self.stopped = {}
         # records dropped because the record queue was full
         self.faults_dropped = 0
+        # records kept in the queue, in push order, that the case program pops
+        # and compares itself
+        self.faults_kept = []
 
 
 # -----------------------------------------------------------------------------
@@ -619,8 +622,12 @@ class Model:
         # Software reads no record before the case ends, so the queue keeps the
         # first records pushed. Jobs of one queue may fault in any order, so
         # the kept records leave their ring index and tag open.
-        if len(self.out.faults) == spec.FAULT_QUEUE_SIZE:
+        kept = self.out.faults_kept if self.case.faults_in_order else self.out.faults
+        if len(kept) == spec.FAULT_QUEUE_SIZE:
             self.out.faults_dropped += 1
+            return
+        if self.case.faults_in_order:
+            self.out.faults_kept.append((words, mask))
             return
         mask = list(mask)
         mask[1] &= ~0xFFFF
@@ -714,6 +721,7 @@ class Model:
 
     def run_job(self, qid, index, job, words):
         header = desc.Header(words)
+        self.invalid_moduli -= job.moduli_rewritten
         rule = validate(header, self.moduli, self.spad_words, self.invalid_moduli)
         mask = [FULL] * 16
         mask[4] = mask[5] = 0

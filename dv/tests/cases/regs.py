@@ -269,9 +269,132 @@ def overflow_irq_program(script, case, out):
     emit.finish(script, case, out)
 
 
+def seed_run_program(first):
+    """The seed tables of the last two moduli are written with one SEED_ADDR
+    write, which leaves SEED_ADDR at the first address past modulus 59. The
+    bits above the field are dropped from the SEED_ADDR write."""
+
+    def program(script, case, out):
+        script.poll(spec.REG_STATUS, spec.STATUS_CLEAR_DONE, spec.STATUS_CLEAR_DONE)
+        for mod in sorted(case.moduli.values(), key=lambda item: item.index):
+            cfg = (mod.k & 0x3F) | ((mod.max_log_n & 0x1F) << 8) | spec.MOD_CFG_VALID
+            script.wr(spec.mod_reg(mod.index, spec.MOD_Q), mod.q)
+            script.wr(spec.mod_reg(mod.index, spec.MOD_MU_LO), mod.mu & spec.WORD_MASK)
+            script.wr(spec.mod_reg(mod.index, spec.MOD_MU_HI), mod.mu >> 32)
+            script.wr(spec.mod_reg(mod.index, spec.MOD_CFG), cfg)
+
+        for index in sorted(case.moduli):
+            if index < first:
+                script.wr(spec.REG_SEED_ADDR, spec.SEED_WORDS * index)
+                for word in case.moduli[index].seeds():
+                    script.wr(spec.REG_SEED_DATA, word)
+
+        start = spec.SEED_WORDS * first
+        script.wr(spec.REG_SEED_ADDR, 0xFFFF_C000 | start)
+        script.rd(spec.REG_SEED_ADDR, start)
+        for index in range(first, spec.NUM_MODULI):
+            for word in case.moduli[index].seeds():
+                script.wr(spec.REG_SEED_DATA, word)
+        script.rd(spec.REG_SEED_ADDR, spec.SEED_WORDS * spec.NUM_MODULI)
+
+        # the last address of the field
+        script.wr(spec.REG_SEED_ADDR, spec.DEFINED_BITS[spec.REG_SEED_ADDR])
+        script.rd(spec.REG_SEED_ADDR, spec.DEFINED_BITS[spec.REG_SEED_ADDR])
+        script.wr(spec.REG_SEED_ADDR, 0)
+
+        emit.program_queues(script, case)
+        emit.doorbells(script, case)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def overflow_pop_program(script, case, out):
+    """Each job is rung once the one before has retired, so the records are
+    pushed in ring order. The queue keeps the first 32, and every pop shows the
+    next one in order."""
+    emit.setup(script, case)
+    queue = case.queues[2]
+    for index in range(queue.tail):
+        script.wr(spec.queue_reg(2, spec.Q_DR_TAIL), index + 1)
+        script.poll(spec.queue_reg(2, spec.Q_CR_TAIL), index + 1, 0xFFFF)
+    script.add("idle", 200)
+
+    dropped = out.faults_dropped << 16
+    for index, (words, mask) in enumerate(out.faults_kept):
+        script.rd(spec.REG_FAULT_COUNT, dropped | (len(out.faults_kept) - index))
+        for word in range(5):
+            script.rd(spec.REG_FAULT_REC0 + 4 * word, words[word], mask[word])
+        script.wr(spec.REG_FAULT_POP, 0)
+
+    # empty: the records read zero, a pop changes nothing, the drops stay
+    script.rd(spec.REG_FAULT_COUNT, dropped)
+    for addr in FAULT_RECS:
+        script.rd(addr, 0)
+    script.wr(spec.REG_FAULT_POP, 0)
+    script.rd(spec.REG_FAULT_COUNT, dropped)
+    emit.finish(script, case, out)
+
+
+def meet_irq_program(script, case, out):
+    """CPL of the queue is cleared by a write whose access phase is the cycle
+    in which the OKAY of its record is taken, so the set wins."""
+    qid = MEET_QUEUE
+    emit.setup(script, case)
+    script.wr(spec.REG_IRQ_ENABLE, 1 << qid)
+    emit.doorbells(script, case)
+    script.add("cpl_meet", qid, 0, spec.REG_IRQ_STATUS, 1 << qid, 0)
+    script.rd(spec.REG_IRQ_STATUS, 1 << qid, 1 << qid)
+    script.add("irq_high")
+    emit.finish(script, case, out)
+    script.wr(spec.REG_IRQ_STATUS, 1 << qid)
+    script.rd(spec.REG_IRQ_STATUS, 0, 0x3FFFF)
+    script.add("irq_low")
+
+
+def meet_head_program(script, case, out):
+    """The completion ring has one entry. Software reads record 0 while its B
+    is held and writes CR_HEAD in the cycle that the OKAY is taken, so the ring
+    is not full in the next cycle and record 1 follows without another write."""
+    qid = MEET_QUEUE
+    emit.setup(script, case)
+    emit.doorbells(script, case)
+    script.add("cpl_meet", qid, 0, spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 1)
+    script.add("pollt", spec.queue_reg(qid, spec.Q_CR_TAIL), 2, 0xFFFF, 20000)
+    script.rd(spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 0xFFFF)
+    emit.finish(script, case, out)
+
+
+def meet_seed_program(script, case, out):
+    """Each job reads a seed word with a double error. The first doorbell
+    measures when the error reaches the command processor, and each later job
+    gets a MOD_CFG write aimed at that cycle. Software writes the word and
+    MOD_CFG again before every doorbell."""
+    mod = case.moduli[MEET_MOD]
+    cfg = (mod.k & 0x3F) | ((mod.max_log_n & 0x1F) << 8) | spec.MOD_CFG_VALID
+    address = spec.SEED_WORDS * MEET_MOD + MEET_SEED_WORD
+    emit.setup(script, case)
+    for index in range(case.queues[0].tail):
+        script.wr(spec.REG_SEED_ADDR, address)
+        script.wr(spec.REG_SEED_DATA, mod.seeds()[MEET_SEED_WORD])
+        script.wr(spec.mod_reg(MEET_MOD, spec.MOD_CFG), cfg)
+        script.add("seed_flip", address, SEED_TWO_BITS)
+        script.add("seed_meet", 0, index + 1, MEET_MOD, cfg)
+        script.poll(spec.queue_reg(0, spec.Q_CR_TAIL), index + 1, 0xFFFF)
+    script.add("seed_met")
+    emit.finish(script, case, out)
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
+
+MEET_QUEUE = 6
+MEET_MOD = 2
+MEET_SEED_WORD = 19
+SEED_TWO_BITS = (1 << 9) | (1 << 22)
+MEET_TRIALS = 5
+
 
 def ntt_job(queue, src, dst):
     job = queue.job(log_n=12, region_slots=2, window=Case.window_of(dst))
@@ -350,6 +473,85 @@ def build(variant, seed):
             job = queue.job(log_n=12, region_slots=1, window=(0, 0))
             job.load(src, slot=0, extent=(src.addr + spec.BURST_BYTES, src.kib - 1))
         case.program = overflow_program if variant == "fault_overflow" else overflow_irq_program
+
+    elif variant == "seed_addr_wrap":
+        # the tables of moduli 58 and 59 in one run of SEED_DATA writes, both
+        # used by a forward NTT
+        case = Case("regs:%s" % variant, seed)
+        first = spec.NUM_MODULI - 2
+        for index, q in enumerate(ntt_primes(12, 3)):
+            case.modulus((0, first, first + 1)[index], q)
+        queue = case.queue(4, dr_size_log=1, cr_size_log=1)
+        src = case.limbs(12, [first, first + 1])
+        dst = case.out_limbs(12, [first, first + 1])
+        job = queue.job(log_n=12, region_slots=6, window=Case.window_of(dst))
+        load = job.load(src, slot=0)
+        forward = job.ntt(2, first, 0, 2, 4, producer=load)
+        job.store(dst, slot=2, producer=forward)
+        ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        case.program = seed_run_program(first)
+
+    elif variant == "wdog_default_expire":
+        # WDOG_DEFAULT of 64 cycles is shorter than any LOAD limb, so every
+        # attempt of the job with budget zero expires in its LOAD; the next job
+        # names its own budget
+        case.registers = [(spec.REG_WDOG_DEFAULT, 64)]
+        queue = case.queue(1, dr_size_log=1, cr_size_log=1)
+        timed_out = ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        timed_out.forced_abort = Abort(spec.CAUSE_WATCHDOG)
+        timed_out.check_detail = True
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1])).wdog_budget = 0x0004_0000
+
+    elif variant == "wdog_default_ok":
+        # WDOG_DEFAULT of 4,096 cycles covers every limb of jobs with budget zero
+        case.registers = [(spec.REG_WDOG_DEFAULT, 4096)]
+        queue = case.queue(1, dr_size_log=1, cr_size_log=1)
+        ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+
+    elif variant == "fault_overflow_pop":
+        # 34 jobs that fault on their first LOAD burst, one after another
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        case.faults_unread = True
+        case.faults_in_order = True
+        queue = case.queue(2, dr_size_log=6, cr_size_log=6)
+        src = case.limbs(12, [0])
+        for _ in range(spec.FAULT_QUEUE_SIZE + 2):
+            job = queue.job(log_n=12, region_slots=1, window=(0, 0))
+            job.load(src, slot=0, extent=(src.addr + spec.BURST_BYTES, src.kib - 1))
+        case.program = overflow_pop_program
+
+    elif variant == "meet_irq_clear":
+        queue = case.queue(MEET_QUEUE, dr_size_log=1, cr_size_log=1)
+        ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        case.program = meet_irq_program
+
+    elif variant == "meet_cr_head":
+        queue = case.queue(MEET_QUEUE, dr_size_log=1, cr_size_log=0)
+        ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        case.program = meet_head_program
+
+    elif variant == "meet_seed_valid":
+        # transforms of untouched region words, which fail on the seed word
+        # before any result is formed, with fixed read latency and no
+        # backpressure so that every job takes the same time to the error
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        case.read_latency = (40, 40)
+        case.write_latency = (20, 20)
+        case.backpressure = (0, 0, 0, 0, 0)
+        case.seed_faults = {MEET_MOD}
+        case.seed_words = {MEET_MOD: MEET_SEED_WORD}
+        queue = case.queue(0, dr_size_log=3, cr_size_log=3)
+        for index in range(MEET_TRIALS):
+            job = queue.job(log_n=12, region_slots=2)
+            job.fresh_region = True
+            job.ntt(1, MEET_MOD, 0, 0, 1)
+            if index:
+                job.moduli_rewritten = {MEET_MOD}
+        case.program = meet_seed_program
 
     else:
         raise ValueError("unknown variant %s" % variant)
