@@ -226,6 +226,21 @@ module tb_vz_top;
     end
   end
 
+  // seed-table double errors as the command processor takes them
+  always @(posedge clk) begin
+    if (dut.seed_ded.valid) begin
+      seed_ded_cycle = cycle;
+      seed_ded_count++;
+    end
+  end
+
+  // first cycle of every interrupt
+  logic irq_last = 1'b0;
+  always @(posedge clk) begin
+    if (irq && !irq_last) irq_rise_cycle = cycle;
+    irq_last <= irq;
+  end
+
   // the q word of one modulus-table entry
   always @(negedge clk) begin
     if (mod_poke.valid) begin

@@ -117,10 +117,17 @@ module vz_tb_axi_mem
     return candidates[$urandom_range(candidates.size() - 1, 0)];
   endfunction
 
+  // the completion record whose B the host times against a register write
+  function automatic bit meet_held(int index);
+    if (!meet_armed || bresps[index].cpl_queue < 0) return 1'b0;
+    return ((bresps[index].cpl_queue << 16) | bresps[index].cpl_ring) == meet_key;
+  endfunction
+
   // a B held for a completion record is due a fixed time after that record's OKAY
   function automatic bit bresp_due(int index);
     int          hold = bresps[index].hold_cpl;
     int unsigned key;
+    if (meet_held(index)) return meet_open != 0 && meet_open <= cycle;
     if (hold < 0) return bresps[index].due <= cycle;
     key = (injects[hold].word << 16) | injects[hold].bitpos;
     if (!cpl_acked.exists(key)) return 1'b0;
@@ -134,6 +141,9 @@ module vz_tb_axi_mem
       if (seen.exists(bresps[i].id)) continue;
       seen[bresps[i].id] = 1'b1;
       if (bresp_due(i)) candidates.push_back(i);
+    end
+    foreach (candidates[i]) begin
+      if (meet_held(candidates[i])) return candidates[i];
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size() - 1, 0)];
@@ -320,7 +330,7 @@ module vz_tb_axi_mem
       end
       if (!next.b_valid) begin
         b_current = pick_bresp();
-        if (b_current >= 0 && !chance(bp_b)) begin
+        if (b_current >= 0 && (meet_held(b_current) || !chance(bp_b))) begin
           next.b.id    = bresps[b_current].id;
           next.b.resp  = bresps[b_current].resp;
           next.b_valid = 1'b1;

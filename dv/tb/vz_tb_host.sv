@@ -17,6 +17,7 @@ module vz_tb_host
   localparam int unsigned ApbWaitLimit = 64;
   localparam int unsigned PollGap      = 16;
   localparam int unsigned FaultWait    = 4000;
+  localparam int unsigned AccessLead   = 2;
 
   localparam logic [15:0] RegStatus     = 16'h008;
   localparam logic [15:0] RegIrqStatus  = 16'h020;
@@ -115,6 +116,93 @@ module vz_tb_host
     end
   endfunction
 
+  // access phases as the block samples them, for accesses timed on an event
+  always @(posedge clk_i) begin
+    if (apb_req_o.psel && apb_req_o.penable && apb_rsp_i.pready) begin
+      apb_access_cycle = cycle;
+      apb_access_addr  = apb_req_o.paddr;
+    end
+  end
+
+  // ===========================================================================
+  // Register accesses timed on an event
+  // ===========================================================================
+
+  // The completion record's B is held once its W is taken, then released so
+  // that it is taken `late` cycles before the access phase of the register
+  // access. A read compares its data under the mask.
+  task automatic cpl_meet(int unsigned queue, int unsigned ring_index, logic [15:0] addr,
+                          logic [31:0] data, bit take, bit write = 1'b1,
+                          logic [31:0] mask = '0, int unsigned late = 0);
+    int unsigned     key = (queue << 16) | ring_index;
+    ring_t           ring;
+    logic [31:0]     seen;
+    longint unsigned rise = irq_rise_cycle;
+    meet_key   = key;
+    meet_open  = 0;
+    meet_armed = 1'b1;
+    while (!cpl_written.exists(key)) @(cb);
+    if (take) begin
+      if (!find_ring(queue, ring)) fail($sformatf("queue %0d has no completion ring", queue));
+      else while (cpl_taken[queue] <= ring_index) check_record(queue, ring);
+    end
+    meet_open = cycle + AccessLead - 1 - late;
+    apb_checked(write, addr, data, seen);
+    while (!cpl_acked.exists(key)) @(cb);
+    meet_armed = 1'b0;
+    if (apb_access_addr != addr || apb_access_cycle != cpl_acked[key] + late) begin
+      fail($sformatf("access to %h in cycle %0d, queue %0d record %0d acknowledged in cycle %0d",
+                     addr, apb_access_cycle, queue, ring_index, cpl_acked[key]));
+    end else begin
+      $display("[%0d] MEET access to %h in cycle %0d, queue %0d record %0d acknowledged in cycle %0d",
+               cycle, addr, apb_access_cycle, queue, ring_index, cpl_acked[key]);
+    end
+    if (!write && (seen & mask) != data) begin
+      fail($sformatf("register %h reads %h, expected %h under mask %h", addr, seen, data, mask));
+    end
+    repeat (4) @(cb);
+    if (irq_rise_cycle != rise) begin
+      $display("[%0d] MEET irq_o rose in cycle %0d and is %0d now", cycle, irq_rise_cycle, cb.irq_i);
+    end
+  endtask
+
+  // A doorbell, then a MOD_CFG write aimed at the cycle in which the last
+  // doorbell's seed-table error reached the command processor, counted from
+  // the doorbell. VALID reads one only if the write followed every error.
+  longint unsigned seed_lead = 0;
+  int unsigned     seed_met = 0;
+
+  task automatic seed_meet(int unsigned queue, logic [15:0] tail, int unsigned index,
+                           logic [31:0] cfg);
+    logic [15:0]     cfg_addr = 16'h1000 + 16'(16 * index) + 16'h00C;
+    longint unsigned count = seed_ded_count;
+    longint unsigned bell;
+    longint unsigned first;
+    longint unsigned write_cycle = 0;
+    logic [31:0]     unused;
+    logic [31:0]     seen;
+    bit              valid;
+    reg_write(QueueBase + QueueStride * 16'(queue) + 16'h010, 32'(tail));
+    bell = apb_access_cycle;
+    if (seed_lead != 0) begin
+      while (cycle + AccessLead < bell + seed_lead && seed_ded_count == count) @(cb);
+      apb_checked(1'b1, cfg_addr, cfg, unused);
+      write_cycle = apb_access_cycle;
+    end
+    while (seed_ded_count == count) @(cb);
+    first = seed_ded_cycle;
+    seed_lead = first - bell;
+    if (write_cycle == first) seed_met++;
+    repeat (32) @(cb);
+    $display("[%0d] SEED error %0d cycles after the doorbell (%0d in all, last in cycle %0d), MOD_CFG written in cycle %0d",
+             cycle, seed_lead, seed_ded_count - count, seed_ded_cycle, write_cycle);
+    valid = write_cycle > seed_ded_cycle;
+    reg_read(cfg_addr, seen);
+    if (seen[16] != valid || (write_cycle != 0 && seen[12:0] != cfg[12:0])) begin
+      fail($sformatf("MOD_CFG %0d reads %h, expected %h with VALID %0d", index, seen, cfg, valid));
+    end
+  endtask
+
   // ===========================================================================
   // Resets
   // ===========================================================================
@@ -196,37 +284,50 @@ module vz_tb_host
     end
     reg_read(QueueBase + QueueStride * 16'(queue) + QCrTail, tail);
     if (cr_head[queue] == int'(tail[15:0])) return;
-    while (cr_head[queue] != int'(tail[15:0])) begin
-      addr_t    addr = ring.base + addr_t'(64 * int'(cr_head[queue] % (32'd1 << ring.size_log)));
-      beat_t    rec = mem_read(addr);
-      int unsigned key;
-      if (cpl_taken[queue] >= cpl_exp[queue].size()) begin
-        fail($sformatf("queue %0d: unexpected completion %s", queue, cpl_text(rec)));
-      end else begin
-        cpl_exp_t expected = cpl_exp[queue][cpl_taken[queue]];
-        if (!cpl_matches(expected, rec)) begin
-          fail($sformatf("queue %0d completion %0d: seen %s; expected %s", queue,
-                         cpl_taken[queue], cpl_text(rec), cpl_text(expected.data)));
-          for (int w = 0; w < BeatWords; w++) begin
-            if ((rec[32*w +: 32] & expected.mask[32*w +: 32])
-                != (expected.data[32*w +: 32] & expected.mask[32*w +: 32])) begin
-              $display("    word %0d seen %h expected %h mask %h", w, rec[32*w +: 32],
-                       expected.data[32*w +: 32], expected.mask[32*w +: 32]);
-            end
+    while (cr_head[queue] != int'(tail[15:0])) check_record(queue, ring);
+    reg_write(QueueBase + QueueStride * 16'(queue) + QCrHead, 32'(cr_head[queue]));
+  endtask
+
+  // the record at the software head against the next expected one
+  task automatic check_record(int unsigned queue, ring_t ring);
+    addr_t    addr = ring.base + addr_t'(64 * int'(cr_head[queue] % (32'd1 << ring.size_log)));
+    beat_t    rec = mem_read(addr);
+    int unsigned key;
+    if (cpl_taken[queue] >= cpl_exp[queue].size()) begin
+      fail($sformatf("queue %0d: unexpected completion %s", queue, cpl_text(rec)));
+    end else begin
+      cpl_exp_t expected = cpl_exp[queue][cpl_taken[queue]];
+      if (!cpl_matches(expected, rec)) begin
+        fail($sformatf("queue %0d completion %0d: seen %s; expected %s", queue,
+                       cpl_taken[queue], cpl_text(rec), cpl_text(expected.data)));
+        for (int w = 0; w < BeatWords; w++) begin
+          if ((rec[32*w +: 32] & expected.mask[32*w +: 32])
+              != (expected.data[32*w +: 32] & expected.mask[32*w +: 32])) begin
+            $display("    word %0d seen %h expected %h mask %h", w, rec[32*w +: 32],
+                     expected.data[32*w +: 32], expected.mask[32*w +: 32]);
           end
         end
       end
-      key = (queue << 16) | int'(rec[47:32]);
-      if (!cpl_writes.exists(key) || cpl_writes[key] != 1) begin
-        fail($sformatf("queue %0d ring index %0d: completion entry written %0d times", queue,
-                       rec[47:32], cpl_writes.exists(key) ? cpl_writes[key] : 0));
-      end
-      $display("[%0d] queue %0d completion: %s", cycle, queue, cpl_text(rec));
-      cpl_taken[queue]++;
-      cr_head[queue] = (cr_head[queue] + 1) & 32'hFFFF;
     end
-    reg_write(QueueBase + QueueStride * 16'(queue) + QCrHead, 32'(cr_head[queue]));
+    key = (queue << 16) | int'(rec[47:32]);
+    if (!cpl_writes.exists(key) || cpl_writes[key] != 1) begin
+      fail($sformatf("queue %0d ring index %0d: completion entry written %0d times", queue,
+                     rec[47:32], cpl_writes.exists(key) ? cpl_writes[key] : 0));
+    end
+    $display("[%0d] queue %0d completion: %s", cycle, queue, cpl_text(rec));
+    cpl_taken[queue]++;
+    cr_head[queue] = (cr_head[queue] + 1) & 32'hFFFF;
   endtask
+
+  function automatic bit find_ring(int unsigned queue, output ring_t ring);
+    foreach (cpl_rings[i]) begin
+      if (cpl_rings[i].queue == queue) begin
+        ring = cpl_rings[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   task automatic run_completions();
     logic [31:0] status;
@@ -1283,6 +1384,28 @@ module vz_tb_host
                            p, axi_aw_ahead_peak[p], a));
           end
         end
+      end
+      // queue, ring index, register, data, and whether the records are taken first
+      "cpl_meet": begin
+        void'($sscanf(line, "%s %h %h %h %h %h", cmd, a, b, c, d, e));
+        cpl_meet(int'(a), int'(b), c[15:0], d[31:0], e[0]);
+      end
+      // queue, ring index, register, value, mask, and cycles from the OKAY to the read
+      "cpl_meet_rd": begin
+        void'($sscanf(line, "%s %h %h %h %h %h %h", cmd, a, b, c, d, e, data));
+        cpl_meet(int'(a), int'(b), c[15:0], d[31:0], 1'b0, 1'b0, e[31:0], int'(data));
+      end
+      "seed_meet": begin
+        void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
+        seed_meet(int'(a), b[15:0], int'(c), d[31:0]);
+      end
+      "seed_met": begin
+        if (seed_met == 0) fail("no MOD_CFG write met a seed-table error in its cycle");
+        else $display("[%0d] MEET %0d MOD_CFG writes met a seed-table error", cycle, seed_met);
+      end
+      "irq_high": begin
+        repeat (3) @(cb);
+        if (!cb.irq_i) fail("irq_o low with an enabled cause set");
       end
       "cpl": run_completions();
       "faults": pop_faults();

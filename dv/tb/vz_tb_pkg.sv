@@ -210,6 +210,17 @@ package vz_tb_pkg;
   longint unsigned spans[int unsigned];
   longint unsigned cpl_written[int unsigned];
   longint unsigned cpl_acked[int unsigned];
+
+  // a completion record's B held until the host times a register write on it,
+  // the access phase of the last APB access and the last seed-table error
+  bit              meet_armed = 1'b0;
+  int unsigned     meet_key = 0;
+  longint unsigned meet_open = 0;
+  longint unsigned apb_access_cycle = 0;
+  logic [15:0]     apb_access_addr = '0;
+  longint unsigned seed_ded_cycle = 0;
+  longint unsigned seed_ded_count = 0;
+  longint unsigned irq_rise_cycle = 0;
   longint unsigned r_seen[addr_t];
   longint unsigned ar_taken[addr_t];
   longint unsigned aw_seen[addr_t];

@@ -337,13 +337,19 @@ def overflow_pop_program(script, case, out):
 
 
 def meet_irq_program(script, case, out):
-    """CPL of the queue is cleared by a write whose access phase is the cycle
-    in which the OKAY of its record is taken, so the set wins."""
+    """A read of CR_TAIL in the cycle that the OKAY of record 0 is taken still
+    shows the old tail, which places the access phase before that edge. Then
+    CPL of the queue is cleared by a write whose access phase is the cycle in
+    which the OKAY of record 1 is taken, so the set wins."""
     qid = MEET_QUEUE
     emit.setup(script, case)
     script.wr(spec.REG_IRQ_ENABLE, 1 << qid)
     emit.doorbells(script, case)
-    script.add("cpl_meet", qid, 0, spec.REG_IRQ_STATUS, 1 << qid, 0)
+    script.add("cpl_meet_rd", qid, 0, spec.queue_reg(qid, spec.Q_CR_TAIL), 0, 0xFFFF, 0)
+    script.rd(spec.queue_reg(qid, spec.Q_CR_TAIL), 1, 0xFFFF)
+    script.wr(spec.REG_IRQ_STATUS, 1 << qid)
+    script.rd(spec.REG_IRQ_STATUS, 0, 1 << qid)
+    script.add("cpl_meet", qid, 1, spec.REG_IRQ_STATUS, 1 << qid, 0)
     script.rd(spec.REG_IRQ_STATUS, 1 << qid, 1 << qid)
     script.add("irq_high")
     emit.finish(script, case, out)
@@ -362,6 +368,18 @@ def meet_head_program(script, case, out):
     script.add("cpl_meet", qid, 0, spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 1)
     script.add("pollt", spec.queue_reg(qid, spec.Q_CR_TAIL), 2, 0xFFFF, 20000)
     script.rd(spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 0xFFFF)
+    emit.finish(script, case, out)
+
+
+def meet_edge_program(script, case, out):
+    """BREADY is high at all times, so the OKAY of a record is taken in its B
+    handshake. CR_TAIL has advanced in the next cycle, and so has CPL."""
+    qid = MEET_QUEUE
+    emit.setup(script, case)
+    emit.doorbells(script, case)
+    script.add("cpl_meet_rd", qid, 0, spec.queue_reg(qid, spec.Q_CR_TAIL), 1, 0xFFFF, 1)
+    script.wr(spec.REG_IRQ_STATUS, 1 << qid)
+    script.add("cpl_meet_rd", qid, 1, spec.REG_IRQ_STATUS, 1 << qid, 1 << qid, 1)
     emit.finish(script, case, out)
 
 
@@ -523,9 +541,19 @@ def build(variant, seed):
         case.program = overflow_pop_program
 
     elif variant == "meet_irq_clear":
+        # the B of record 1 is not due before the host holds it
+        case.write_latency = (100, 100)
         queue = case.queue(MEET_QUEUE, dr_size_log=1, cr_size_log=1)
         ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
         case.program = meet_irq_program
+
+    elif variant == "meet_tail_edge":
+        case.write_latency = (100, 100)
+        queue = case.queue(MEET_QUEUE, dr_size_log=1, cr_size_log=1)
+        ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
+        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        case.program = meet_edge_program
 
     elif variant == "meet_cr_head":
         queue = case.queue(MEET_QUEUE, dr_size_log=1, cr_size_log=0)
