@@ -371,6 +371,9 @@ with its reason.
   regs:meet_irq_clear and regs:meet_cr_head time their write on the B
   handshake, so on this design the write lands before the edge at which
   the command processor takes the OKAY, and they pass without meeting it.
+  A write at that edge needs the host to lead the B by more than one cycle,
+  which it cannot yet do; both rules at that edge are checked by the
+  command-processor unit testbench (`make test-cmd UNIT_TEST=irq_cycles`).
 * The top-level cases do not check SEED_ADDR past 16,383, because the
   Register map forbids SEED_DATA writes at or above 15,360 and only such a
   write moves SEED_ADDR there; regs:seed_addr_wrap stops at 15,360. Of the
