@@ -104,6 +104,8 @@ class Job:
         # a drained attempt's writes land only after the later jobs of the
         # queue have read the window, as the case's held responses arrange
         self.late_writes = False
+        # moduli that software writes valid again before the job is rung
+        self.moduli_rewritten = set()
 
     @property
     def n(self):
@@ -304,6 +306,9 @@ class Case:
         self.check_detail = False
         # software pops no fault record until every completion is in
         self.faults_unread = False
+        # the jobs fault one after another, so the queue keeps the first
+        # records pushed and their ring index and tag are known
+        self.faults_in_order = False
         # (queue, ring index) of records that timing chooses between two forms;
         # the host checks them from the ring, so the memory compare leaves out
         # their status, cause and detail words
