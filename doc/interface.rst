@@ -2009,11 +2009,12 @@ the same cycle are taken in rotating port order. The load engine's write
 client holds two beats per group, presents the older one, and fills every
 group with room from the beat that has waited longest in the four skid
 buffers. Waits are counted in cycles up to 63, and ports whose beats tie are
-visited in an order that rotates every cycle. A port gives at most two beats
-in a cycle, so a group whose longest-waiting beat sits on a port that already
-gives two takes none in that cycle. The beats of a limb therefore land in any
-order. The store engine reads the beats of its two open bursts per port in
-any order and sends W beats in burst order.
+visited in an order that rotates every cycle. The port visited first changes
+every cycle, and the order of the ports after it is left to the design. A
+port gives at most two beats in a cycle, so a group whose longest-waiting beat
+sits on a port that already gives two takes none in that cycle. The beats of
+a limb therefore land in any order. The store engine reads the beats of its
+two open bursts per port in any order and sends W beats in burst order.
 
 Beside the NTT both transfer clients move 64 words per cycle. The longest wait
 of a transfer beat, from the cycle it is first presented to its grant and not
