@@ -1672,6 +1672,44 @@ module tb_vz_spad;
     quiesce();
   endtask
 
+  // A full-side request on each side and a beat in every group wait through
+  // the clear sweep after a reset. Blocked cycles are not lost, so no side
+  // yields, and the first unblocked cycle grants both requests and no beat.
+  task automatic phase_clear_first();
+    quiesce();
+    set_clients(1'b0, 1'b0);
+    max_backoff = 0;
+    row_lo      = 0;
+    row_span    = Rows;
+    ntt_on      = 1'b0;
+    full_on     = 1'b1;
+    xfer_mask   = '1;
+    xfer_pct    = 100;
+    rst_n       = 1'b0;
+    hist.delete();
+    step(3);
+    first_gnt_cycle = -1;
+    xr_on           = 1'b1;
+    xw_on           = 1'b1;
+    traffic         = TrafficShaped;
+    @(negedge clk);
+    #3;
+    rst_n = 1'b1;
+    #1;
+    wait_clear("clear first");
+    check(rd_req[1].valid && wr_req[1].valid && xr_req.valid && xw_req.valid,
+          "clear first: requests and beats presented at the end of the sweep");
+    check(rd_gnt[1] && wr_gnt[1], $sformatf(
+          "clear first: full sides granted %b and %b in the first unblocked cycle", rd_gnt[1],
+          wr_gnt[1]));
+    check(xr_gnt == '0 && xw_gnt == '0, $sformatf(
+          "clear first: beats granted %b and %b in the first unblocked cycle", xr_gnt, xw_gnt));
+    step(20);
+    full_on = 1'b0;
+    quiesce();
+    check_memory(1'b1);
+  endtask
+
   // DR-23: clients 0 and 1 keep using part_group with requests that do not
   // fill the side, and the transfer clients present a new beat in every group
   // as soon as one is granted. Every beat is granted within the bound.
@@ -1895,6 +1933,7 @@ module tb_vz_spad;
     if (selected("scrub_race")) phase_scrub_race();
     if (selected("scrub_hazard")) phase_scrub_hazard();
     if (selected("reset")) phase_reset();
+    if (selected("clear_first")) phase_clear_first();
     if (selected("after_reset")) phase_random("after reset", 2, 1000, 1, 0, 32, 0, 16, 1'b0);
     end_tests();
 
