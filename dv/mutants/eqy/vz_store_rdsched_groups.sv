@@ -24,7 +24,9 @@ module vz_store_rdsched_groups
   output logic         [AxiDataW-1:0]              land_group5_data_o,
   output logic         [AxiDataW-1:0]              land_group6_data_o,
   output logic         [AxiDataW-1:0]              land_group7_data_o,
-  output logic         [SpadGroups-1:0]            land_poison_o
+  output logic         [SpadGroups-1:0]            land_poison_o,
+  output logic         [NumJobs-1:0]               refused_o,
+  output logic         [NumJobs-1:0]               granted_o
 );
 
   logic [SpadGroups-1:0][AxiDataW-1:0] land_data;
@@ -46,7 +48,9 @@ module vz_store_rdsched_groups
     .land_valid_o  (land_valid_o),
     .land_tag_o    (land_tag_o),
     .land_data_o   (land_data),
-    .land_poison_o (land_poison_o)
+    .land_poison_o (land_poison_o),
+    .refused_o     (refused_o),
+    .granted_o     (granted_o)
   );
 
   assign land_group0_data_o = land_data[0];
