@@ -193,7 +193,7 @@ Each figure below names the make target that measured it.
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 206 cases, 206 passed, no known failures (`make test-top JOBS=3` on the present tree); `make test-top-long`: 104 cases, 104 passed (`JOBS=2`, 15 minutes); `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit 2521371, 270 of 270 runs passed (11 unit suites, 259 top-level cases): lines 6,665 of 6,667 (100.0%), branches 2,026 of 2,030 (99.8%), every unit at 97.3% of branches or more, 113 of 115 cover points hit, c_store_fence_held a listed known miss and c_load_const_both missed, closing line `coverage: 121 passed, 1 failed`; the case written for c_load_const_both (bcu:const_both) hits it in a coverage run of that case alone on the present tree; the RTL changes since 2521371 have not been measured by a complete run (`doc/coverage.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 152 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`) | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 152 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`); since then M124, M136 and M137 are proved equivalent by eqy (PDR, each control gate found different) and M100 is killed by `test-spad:clear_first` | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) on the present design with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover) | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s, and 386 s again with the shared-port window, whose flag the harness leaves free), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
@@ -244,9 +244,11 @@ with its reason.
   context's output valid) and M112 (an extra pass over the skid buffer
   count), which are listed in `dv/mutants/known_survivors.tsv` without an
   eqy proof. M107 changes only the first cycle after reset, in which the
-  context is idle and its flush masks the beat, and M112 reads an index past
-  the buffer that the design never forms, so no test or index assertion can
-  see either.
+  context is idle and its flush masks the beat, so no test can see it. M112
+  reads an index past the buffer that the design never forms, which
+  Verilator returns as zero, so no test or index assertion can see it either,
+  but its eqy proof, which leaves such a read free, finds the skid count
+  different.
 * A constant block has at most four bursts in flight, one per port, because
   each port keeps room for one burst of constant beats. At a 200-cycle read
   latency a block of 16 bursts therefore takes about four round trips
@@ -256,19 +258,20 @@ with its reason.
   A beat that stays stuck in those buffers therefore never fires the
   watchdog; only the scratchpad's wait assertion and the other jobs' stall
   show it.
-* M100 of the scratchpad side arbiter, M136 and M137 of the store's
-  read scheduler (extra loop passes one port past a vector), and M141 of
-  the automorphism result buffer (an extra RAM group past the entry) look
-  equivalent on reading but have no eqy proof, and are listed in
+* M141 of the automorphism result buffer (an extra RAM group past the
+  entry) looks equivalent on reading, but its eqy proof left the partition
+  of the head entry undecided at the limit of 600 s, so it stays listed in
   `dv/mutants/known_survivors.tsv`.
 * Mutant M88 of the load engine's write client survives `test-load` and
   is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
-  which the ports after the first are visited, which no test compares
-  with a model.
-* Mutants M79, M81 and M124 of the store engine survive `test-store` and
-  are listed in `dv/mutants/known_survivors.tsv`. All three look equivalent
-  on reading but have no eqy proof. M124 adds a pass one past the last job
-  to the turn-wait window, whose writes are dropped.
+  which the ports after the first are visited, which the Interface
+  Datasheet leaves to the design.
+* Mutants M79 and M81 of the store engine survive `test-store` and are
+  listed in `dv/mutants/known_survivors.tsv`. M79 reads a record past the
+  busy decode, which Verilator returns as zero, and its eqy proof, which
+  leaves such a read free, finds the busy output different. M81 is seen
+  only if the end of a limb comes after the trailer's take, which depends on
+  stages outside its module, and its proof of that module alone fails.
 * The top-level cases of transfer beat waits beside partial-request compute
   forms (xfer:group_hold_bcu, xfer:group_hold_vmu and xfer:group_hold_aut)
   never saw a wait above seven cycles, on the design before the hold rule
