@@ -260,8 +260,8 @@ with its reason.
   show it.
 * M141 of the automorphism result buffer (an extra RAM group past the
   entry) looks equivalent on reading, but its eqy proof left the partition
-  of the head entry undecided at the limit of 600 s, so it stays listed in
-  `dv/mutants/known_survivors.tsv`.
+  of the slot registers undecided at the limit of 600 s, so it stays listed
+  in `dv/mutants/known_survivors.tsv`.
 * Mutant M88 of the load engine's write client survives `test-load` and
   is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
   which the ports after the first are visited, which the Interface
