@@ -193,11 +193,7 @@ Each figure below names the make target that measured it.
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 206 cases, 206 passed, no known failures (`make test-top JOBS=3` before the register cases regs:seed_addr_wrap to regs:meet_seed_valid were added); those eight cases and the other regs and apb cases run alone on the present tree: 17 passed and regs:meet_tail_edge a known failure, of 214 cases in `dv/tests/cases/top.list`; `make test-top-long`: 104 cases, 104 passed (`JOBS=2`, 15 minutes); `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit 2521371, 270 of 270 runs passed (11 unit suites, 259 top-level cases): lines 6,665 of 6,667 (100.0%), branches 2,026 of 2,030 (99.8%), every unit at 97.3% of branches or more, 113 of 115 cover points hit, c_store_fence_held a listed known miss and c_load_const_both missed, closing line `coverage: 121 passed, 1 failed`; the case written for c_load_const_both (bcu:const_both) hits it in a coverage run of that case alone on the present tree; the RTL changes since 2521371 have not been measured by a complete run (`doc/coverage.rst`) | `make coverage` |
-<<<<<<< HEAD
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 152 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`); since then M124, M136 and M137 are proved equivalent by eqy (PDR, each control gate found different) and M100 is killed by `test-spad:clear_first` | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
-=======
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`). M156 to M167, on the group wait counts of the load and store engines, were each run against `test-load:refused_bound` or `test-store:refused_bound` and all 12 killed | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
->>>>>>> wdog
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`). M156 to M167, on the group wait counts of the load and store engines, were each run against `test-load:refused_bound` or `test-store:refused_bound` and all 12 killed; M124, M136 and M137 are proved equivalent by eqy (PDR, each control gate found different) and M100 is killed by `test-spad:clear_first` | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) on the present design with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover) | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s, and 386 s again with the shared-port window, whose flag the harness leaves free), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
@@ -257,17 +253,6 @@ with its reason.
   each port keeps room for one burst of constant beats. At a 200-cycle read
   latency a block of 16 bursts therefore takes about four round trips
   instead of one.
-<<<<<<< HEAD
-* A job's watchdog no longer counts cycles in which a beat of it waits in
-  the load engine's skid buffers or is offered by a store port and not taken.
-  A beat that stays stuck in those buffers therefore never fires the
-  watchdog; only the scratchpad's wait assertion and the other jobs' stall
-  show it.
-* M141 of the automorphism result buffer (an extra RAM group past the
-  entry) looks equivalent on reading, but its eqy proof left the partition
-  of the slot registers undecided at the limit of 600 s, so it stays listed
-  in `dv/mutants/known_survivors.tsv`.
-=======
 * A transfer beat stops exempting its job's watchdog once the beat presented
   in its group has waited past the scratchpad's bound of eight unblocked
   cycles, so a scratchpad that never grants lets the watchdog expire. This is
@@ -277,12 +262,10 @@ with its reason.
   engine's write client is not reported as waiting, as the Interface
   Datasheet's table of waiting beats states, so a job whose only waiting
   beat sits there counts that cycle.
-* M100 of the scratchpad side arbiter, M136 and M137 of the store's
-  read scheduler (extra loop passes one port past a vector), and M141 of
-  the automorphism result buffer (an extra RAM group past the entry) look
-  equivalent on reading but have no eqy proof, and are listed in
-  `dv/mutants/known_survivors.tsv`.
->>>>>>> wdog
+* M141 of the automorphism result buffer (an extra RAM group past the
+  entry) looks equivalent on reading, but its eqy proof left the partition
+  of the slot registers undecided at the limit of 600 s, so it stays listed
+  in `dv/mutants/known_survivors.tsv`.
 * Mutant M88 of the load engine's write client survives `test-load` and
   is listed in `dv/mutants/known_survivors.tsv`. It reverses the order in
   which the ports after the first are visited, which the Interface
@@ -390,8 +373,7 @@ with its reason.
 * `make mutants` was last run over the whole table when it had 113 rows.
   The 51 rows added since (M117 to M167) were each run against their own
   test when they were added, and the rows of changed lines again, but the
-<<<<<<< HEAD
-  table of 152 rows has not been run in full on the present design.
+  table of 164 rows has not been run in full on the present design.
 * CR_TAIL and IRQ_STATUS.CPL[q] change some cycles after the B handshake of
   a completion record, not at the edge that ends it, where the Interrupt
   section sets both in the cycle in which the OKAY is taken and BREADY is
@@ -411,15 +393,3 @@ with its reason.
   cycle seen at the ports. regs:meet_seed_valid takes the cycle in which
   `seed_ded_t` is valid as the cycle of the VALID clear, since the
   datasheet gives no latency from that report to the clear.
-=======
-  table of 164 rows has not been run in full on the present design.
-* The Ordering table's row for a LOAD of one job and a STORE of another does
-  not carry the DRAIN_TIMEOUT exception that the row for two writers has,
-  and the lifecycle protocol does not say when a FAULT job's region is
-  freed. Its rule that a FAULT job retires without waiting for its writes
-  holds in the RTL only for DRAIN_TIMEOUT, as its own refinement table says.
-* The top-level cases do not check SEED_ADDR wrap-around, a WDOG_DEFAULT
-  that expires, the fault-record overflow count, or the same-cycle rules of
-  the register map (a set against a write-one-to-clear, CR_HEAD against a
-  record acknowledge, a seed-table clear of VALID against a MOD_CFG write).
->>>>>>> wdog
