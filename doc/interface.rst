@@ -87,7 +87,9 @@ APB is 32 bits wide with a 16-bit byte address. PSTRB and PPROT are ignored,
 so every write is a full word and every access is taken whatever its
 protection type. An address with PADDR[1:0] not zero is unmapped. The block
 answers every access with zero wait states (PREADY high in the access phase)
-once out of reset. An access to an unmapped address, a write to a read-only
+once out of reset. Read data is captured at the clock edge that ends the
+setup phase, so a read returns the value that the register holds in its
+setup phase. An access to an unmapped address, a write to a read-only
 register or a refused write (section `Register map`_) completes with PSLVERR
 high and has no effect, and a read of an unmapped address returns zero.
 
@@ -913,9 +915,20 @@ A job completes when all its steps have finished, all its writes have been
 acknowledged, and no uncorrected error was detected in the attempt. Its
 region is freed at completion. A job that fails frees its region when its
 fault is decided (section `Abort, fence and retry`_). Jobs retire in ring
-order within each queue: the completion record is written, and when the
-write is acknowledged with OKAY, CR_TAIL and DR_HEAD advance at the same
-clock edge and IRQ_STATUS.CPL[q] is set from the next cycle.
+order within each queue: the completion record is written, and the command
+processor takes its OKAY three cycles after the B handshake at the AXI port.
+With the handshake in cycle t, the OKAY is taken in cycle t+3, CR_TAIL and
+DR_HEAD advance at the clock edge that ends cycle t+3, and IRQ_STATUS.CPL[q]
+is set from cycle t+4. The store engine passes on one completion response
+per cycle, lowest-numbered queue first, so a response waits one more cycle
+for each response of a lower-numbered queue that is taken before it, one
+whose handshake came later included. Records of several queues whose B
+handshakes fall in the same cycle, with no other response waiting, are thus
+taken in consecutive cycles from t+3 on, in ascending queue order. An APB
+write whose access phase is the cycle in which the OKAY is taken takes
+effect at the same edge, where a W1C of CPL[q] leaves the bit set (section
+`Interrupt`_) and a write of CR_HEAD takes its value beside the advance of
+CR_TAIL (section `Ordering`_).
 A queue whose completion ring is full (CR_TAIL - CR_HEAD = 2^CR_SIZE_LOG)
 stops retiring until software advances CR_HEAD; its jobs still run and
 complete. A completion write answered with SLVERR or DECERR is written again,
@@ -1777,7 +1790,8 @@ IRQ_ENABLE two cycles after that access phase. The causes are listed below.
      - Cycle c of the cause
    * - CPL[q]
      - the cycle in which the OKAY of queue q's completion record is taken,
-       the same edge advancing CR_TAIL and DR_HEAD
+       counted from its B handshake at the AXI port in section `Steps and
+       progress`_, the same edge advancing CR_TAIL and DR_HEAD
    * - FAULT
      - the cycle in which a fault record enters the record queue or is
        dropped because the queue is full, one cycle before FAULT_COUNT and
@@ -1870,7 +1884,7 @@ resource.
      - refused with PSLVERR
    * - completion ring full
      - the queue stops retiring until CR_HEAD moves, other queues go on
-   * - CR_HEAD written in the cycle a record is acknowledged
+   * - CR_HEAD written in the cycle the OKAY of a record is taken
      - both take effect at the same edge, CR_HEAD taking the written value
        and CR_TAIL advancing by one, and fullness in the next cycle is
        computed from the new values
