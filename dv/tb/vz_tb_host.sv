@@ -130,7 +130,8 @@ module vz_tb_host
 
   // The completion record's B is held once its W is taken, then released so
   // that it is taken `late` cycles before the access phase of the register
-  // access. A read compares its data under the mask.
+  // access. Past AccessLead - 1 the B is released at once and the access
+  // waits. A read compares its data under the mask.
   task automatic cpl_meet(int unsigned queue, int unsigned ring_index, logic [15:0] addr,
                           logic [31:0] data, bit take, bit write = 1'b1,
                           logic [31:0] mask = '0, int unsigned late = 0);
@@ -138,6 +139,7 @@ module vz_tb_host
     ring_t           ring;
     logic [31:0]     seen;
     longint unsigned rise = irq_rise_cycle;
+    int unsigned     wait_cycles = late > AccessLead - 1 ? late - (AccessLead - 1) : 0;
     meet_key   = key;
     meet_open  = 0;
     meet_armed = 1'b1;
@@ -146,7 +148,8 @@ module vz_tb_host
       if (!find_ring(queue, ring)) fail($sformatf("queue %0d has no completion ring", queue));
       else while (cpl_taken[queue] <= ring_index) check_record(queue, ring);
     end
-    meet_open = cycle + AccessLead - 1 - late;
+    meet_open = cycle + AccessLead - 1 + wait_cycles - late;
+    repeat (wait_cycles) @(cb);
     apb_checked(write, addr, data, seen);
     while (!cpl_acked.exists(key)) @(cb);
     meet_armed = 1'b0;
@@ -1385,12 +1388,13 @@ module vz_tb_host
           end
         end
       end
-      // queue, ring index, register, data, and whether the records are taken first
+      // queue, ring index, register, data, whether the records are taken first,
+      // and cycles from the B handshake to the write (zero if left out)
       "cpl_meet": begin
-        void'($sscanf(line, "%s %h %h %h %h %h", cmd, a, b, c, d, e));
-        cpl_meet(int'(a), int'(b), c[15:0], d[31:0], e[0]);
+        if ($sscanf(line, "%s %h %h %h %h %h %h", cmd, a, b, c, d, e, data) < 7) data = '0;
+        cpl_meet(int'(a), int'(b), c[15:0], d[31:0], e[0], 1'b1, '0, int'(data));
       end
-      // queue, ring index, register, value, mask, and cycles from the OKAY to the read
+      // queue, ring index, register, value, mask, and cycles from the B handshake to the read
       "cpl_meet_rd": begin
         void'($sscanf(line, "%s %h %h %h %h %h %h", cmd, a, b, c, d, e, data));
         cpl_meet(int'(a), int'(b), c[15:0], d[31:0], 1'b0, 1'b0, e[31:0], int'(data));

@@ -345,11 +345,11 @@ def meet_irq_program(script, case, out):
     emit.setup(script, case)
     script.wr(spec.REG_IRQ_ENABLE, 1 << qid)
     emit.doorbells(script, case)
-    script.add("cpl_meet_rd", qid, 0, spec.queue_reg(qid, spec.Q_CR_TAIL), 0, 0xFFFF, 0)
+    script.add("cpl_meet_rd", qid, 0, spec.queue_reg(qid, spec.Q_CR_TAIL), 0, 0xFFFF, MEET_OKAY)
     script.rd(spec.queue_reg(qid, spec.Q_CR_TAIL), 1, 0xFFFF)
     script.wr(spec.REG_IRQ_STATUS, 1 << qid)
     script.rd(spec.REG_IRQ_STATUS, 0, 1 << qid)
-    script.add("cpl_meet", qid, 1, spec.REG_IRQ_STATUS, 1 << qid, 0)
+    script.add("cpl_meet", qid, 1, spec.REG_IRQ_STATUS, 1 << qid, 0, MEET_OKAY)
     script.rd(spec.REG_IRQ_STATUS, 1 << qid, 1 << qid)
     script.add("irq_high")
     emit.finish(script, case, out)
@@ -365,21 +365,29 @@ def meet_head_program(script, case, out):
     qid = MEET_QUEUE
     emit.setup(script, case)
     emit.doorbells(script, case)
-    script.add("cpl_meet", qid, 0, spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 1)
+    script.add("cpl_meet", qid, 0, spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 1, MEET_OKAY)
     script.add("pollt", spec.queue_reg(qid, spec.Q_CR_TAIL), 2, 0xFFFF, 20000)
     script.rd(spec.queue_reg(qid, spec.Q_CR_HEAD), 1, 0xFFFF)
     emit.finish(script, case, out)
 
 
 def meet_edge_program(script, case, out):
-    """BREADY is high at all times, so the OKAY of a record is taken in its B
-    handshake. CR_TAIL has advanced in the next cycle, and so has CPL."""
+    """CR_TAIL and CPL change at the edge that ends the cycle in which the OKAY
+    is taken. A read returns the value of its setup phase, so a read whose
+    setup phase is that cycle shows the old value and one a cycle later the
+    new value, each on its own record."""
     qid = MEET_QUEUE
+    tail = spec.queue_reg(qid, spec.Q_CR_TAIL)
+    cpl = 1 << qid
+    before = MEET_OKAY + 1
     emit.setup(script, case)
     emit.doorbells(script, case)
-    script.add("cpl_meet_rd", qid, 0, spec.queue_reg(qid, spec.Q_CR_TAIL), 1, 0xFFFF, 1)
-    script.wr(spec.REG_IRQ_STATUS, 1 << qid)
-    script.add("cpl_meet_rd", qid, 1, spec.REG_IRQ_STATUS, 1 << qid, 1 << qid, 1)
+    script.add("cpl_meet_rd", qid, 0, tail, 0, 0xFFFF, before)
+    script.add("cpl_meet_rd", qid, 1, tail, 2, 0xFFFF, before + 1)
+    script.wr(spec.REG_IRQ_STATUS, cpl)
+    script.add("cpl_meet_rd", qid, 2, spec.REG_IRQ_STATUS, 0, cpl, before)
+    script.wr(spec.REG_IRQ_STATUS, cpl)
+    script.add("cpl_meet_rd", qid, 3, spec.REG_IRQ_STATUS, cpl, cpl, before + 1)
     emit.finish(script, case, out)
 
 
@@ -408,6 +416,9 @@ def meet_seed_program(script, case, out):
 # -----------------------------------------------------------------------------
 
 MEET_QUEUE = 6
+# cycles from the B handshake of a completion record to the cycle in which
+# its OKAY is taken, with no other queue's response waiting
+MEET_OKAY = 3
 MEET_MOD = 2
 MEET_SEED_WORD = 19
 SEED_TWO_BITS = (1 << 9) | (1 << 22)
@@ -550,9 +561,9 @@ def build(variant, seed):
 
     elif variant == "meet_tail_edge":
         case.write_latency = (100, 100)
-        queue = case.queue(MEET_QUEUE, dr_size_log=1, cr_size_log=1)
-        ntt_job(queue, case.limbs(12, [0]), case.out_limbs(12, [0]))
-        ntt_job(queue, case.limbs(12, [1]), case.out_limbs(12, [1]))
+        queue = case.queue(MEET_QUEUE, dr_size_log=3, cr_size_log=2)
+        for index in range(4):
+            ntt_job(queue, case.limbs(12, [index % 3]), case.out_limbs(12, [index % 3]))
         case.program = meet_edge_program
 
     elif variant == "meet_cr_head":
