@@ -36,6 +36,9 @@ The port and reset items are listed below.
    * - Zero wait states outside reset (PREADY in the access phase)
      - Ports
      - every case (the host fails an access with a wait state)
+   * - A read returns the register's value in its setup phase
+     - Ports
+     - regs:meet_tail_edge
    * - Unmapped address: PSLVERR, reads return zero
      - Ports
      - apb:registers, regs:access
@@ -135,7 +138,7 @@ The global registers and their fields are listed below.
    * - SCRUB_INTERVAL, RW, 0x1000, [23:0]
      - Global registers
      - regs:access, ecc:scrub_double
-   * - IRQ_STATUS.CPL[q] set when the record is acknowledged
+   * - IRQ_STATUS.CPL[q] set when the record's OKAY is taken
      - Global registers
      - queues:multi, errors:cpl_tail_okay
    * - IRQ_STATUS.FAULT
@@ -464,6 +467,17 @@ admission, retirement and abort are listed below.
      - Steps and progress
      - errors:cpl_tail_okay (both stay until the OKAY); the common edge is
        not checked, because the host reads the two registers over APB
+   * - OKAY taken three cycles after the B handshake, CR_TAIL and CPL[q]
+       changed at the edge that ends that cycle
+     - Steps and progress, Interrupt
+     - regs:meet_tail_edge (old values in a read whose setup phase is that
+       cycle, new values one cycle later)
+   * - One completion response per cycle, lowest-numbered queue first
+     - Steps and progress
+     - none at the top level, which holds one queue's record at a time
+   * - W1C of CPL[q] in the cycle the OKAY is taken leaves the bit set
+     - Steps and progress, Interrupt
+     - regs:meet_irq_clear, test-cmd (interrupt and register cycles)
    * - At most one completion record outstanding per queue
      - Descriptor and completion traffic
      - every case (memory model)
@@ -477,9 +491,9 @@ admission, retirement and abort are listed below.
    * - Completion ring full stops retiring, jobs still run
      - Ordering
      - queues:ring_full, queues:ring_full_others
-   * - CR_HEAD written in the cycle a record is acknowledged
+   * - CR_HEAD written in the cycle the OKAY of a record is taken
      - Ordering
-     - test-cmd (interrupt and register cycles)
+     - regs:meet_cr_head, test-cmd (interrupt and register cycles)
    * - DR_TAIL written while the queue runs
      - Ordering
      - stress:ring_wrap (descriptors written into reused entries before
