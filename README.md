@@ -370,17 +370,13 @@ with its reason.
   The 39 rows added since (M117 to M155) were each run against their own
   test when they were added, and the rows of changed lines again, but the
   table of 152 rows has not been run in full on the present design.
-* CR_TAIL and IRQ_STATUS.CPL[q] change some cycles after the B handshake of
-  a completion record, not at the edge that ends it, where the Interrupt
-  section sets both in the cycle in which the OKAY is taken and BREADY is
-  high at all times (regs:meet_tail_edge, a known failure: both still read
-  their old values in the cycle after the handshake). The same-cycle cases
-  regs:meet_irq_clear and regs:meet_cr_head time their write on the B
-  handshake, so on this design the write lands before the edge at which
-  the command processor takes the OKAY, and they pass without meeting it.
-  A write at that edge needs the host to lead the B by more than one cycle,
-  which it cannot yet do; both rules at that edge are checked by the
-  command-processor unit testbench (`make test-cmd UNIT_TEST=irq_cycles`).
+* No top-level case checks the order in which completion responses of
+  several queues are taken, one per cycle with the lowest-numbered queue
+  first (Interface Datasheet, section Steps and progress), because the host
+  holds the B of one completion record at a time. The cases of the
+  completion edge and of the writes at it (regs:meet_tail_edge,
+  regs:meet_irq_clear and regs:meet_cr_head) each hold one record of one
+  queue.
 * The top-level cases do not check SEED_ADDR past 16,383, because the
   Register map forbids SEED_DATA writes at or above 15,360 and only such a
   write moves SEED_ADDR there; regs:seed_addr_wrap stops at 15,360. Of the
