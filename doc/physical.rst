@@ -389,16 +389,16 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The rows of the basis conversion unit and of its two lane blocks,
-``vz_bcu_mac`` and ``vz_bcu_reduce``, come from a later run of those three
-alone, which gave the same ``vz_bcu_mac`` figures as the first. The row of
-the integrity unit comes from a third run of the load and store engines and
-the integrity unit alone, one at a time. The automorphism row comes from a fifth run of that unit
-alone, after its result buffer's head pointer was copied per bank group as
-described below. The load and store rows come from a sixth run of those two
-units alone, side by side, with the longest-waiting order of their transfer
-clients. The other rows come from the first run. The scratchpad row was measured on
-the present arbitration.
+The rows of the five blocks, the NTT and the conversion unit come from a
+seventh run on commit 7cf0020, whose RTL is the present design. The store
+row comes from the sixth run and the automorphism row from the fifth, and
+the RTL of those two units, of ``vz_top`` and of the package has not
+changed since. The load row comes from the sixth run, made before the key
+stream's window on a shared port, because the seventh run of the load
+engine was stopped by the two-hour cap. The rows of the command processor,
+the scratchpad and the vector unit come from the first run and the
+integrity row from the third, and the RTL of each of those units has
+changed since.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -505,14 +505,14 @@ the present arbitration.
      - ``u_ntt/spad_rd_req_o[1951]`` to ``u_store/spad_rd_gnt_i[4]``
    * - ntt
      - 1
-     - 316,772
+     - 316,153
      - 33,494
      - 160
      - 1,146,880
-     - 81,441
-     - +575
-     - +1,615
-     - ``u_ntt.u_col2.gen_bfly[16].u_bfly/y_o[8]`` to ``u_ntt.u_sum.gen_tree[1].sum0_q[304]$_DFFE_PP_/D``
+     - 81,385
+     - +599
+     - +1,595
+     - ``u_ntt.beat_d[3][25]$_DFF_P_/Q`` to ``u_ntt.u_col1.gen_bfly[0].u_bfly/mod_pre1_i[47]``
    * - vmu
      - 1
      - 233,048
@@ -535,14 +535,14 @@ the present arbitration.
      - ``u_spad/rd_rsp_o[11715]`` to ``u_aut.u_sum.gen_tree[0].sum0_q[880]$_DFFE_PP_/D``
    * - bcu
      - 1
-     - 109,282
-     - 12,124
+     - 109,547
+     - 12,154
      - 88
      - 351,296
-     - 27,516
+     - 27,536
      - +296
      - +1,588
-     - ``u_bcu.beat_d[5][22]$_DFF_P_/Q`` to ``u_bcu.gen_lane[0].u_mac/half_i[36]``
+     - ``u_bcu.beat_d[5][28]$_DFF_P_/Q`` to ``u_bcu.gen_lane[0].u_mac/half_i[36]``
    * - integrity
      - 1
      - 113,313
@@ -555,18 +555,18 @@ the present arbitration.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,373,770
-     - 920,898
+     - 14,373,416
+     - 920,928
      - 564
      - 2,199,360
-     - 1,889,577
+     - 1,889,541
      - +183
      - +1,013
      -
 
-Every unit and repeated block meets 360 MHz at both corners before
-placement. The automorphism unit has the least margin at the slow corner
-(+183 ps), and the design totals carry that slack.
+Every row meets 360 MHz at both corners before placement. The
+automorphism unit has the least margin at the slow corner (+183 ps), and
+the design totals carry that slack.
 
 The paths that missed in the first run and their state are listed below.
 
@@ -633,6 +633,19 @@ stream uses, so the per-port count of other streams' bursts and the window
 select that this added are not in its figures. Its Yosys steps took 114.6
 minutes, close to the two-hour cap of ``make synth-unit``, beside a layout
 and test builds at a load average near 10.
+
+The seventh run was made on commit 7cf0020, three ``make synth-unit`` runs
+at a time on six cores beside other builds, at a load average between 12
+and 22. The five blocks gave the same figures as in the first run. The
+conversion unit, which now carries the term of a scaling read in its read
+beat, meets 360 MHz with +296 ps at the slow corner as before, on the same
+path from a read beat register into a lane's half input, and gained 30
+flip-flops and 265 cells. The NTT meets it with +599 ps (+575 ps in the
+first run), now on a path from a read beat register into a butterfly's
+modulus input. The load engine, with the key stream's window, was stopped
+by the two-hour cap of ``make synth-unit`` in technology mapping (ABC), at
+120 minutes of wall time, of which ABC had taken 64 minutes of processor
+time, with a peak of 3.2 GiB. That run is a failure and gives no figures.
 
 The automorphism unit's result buffer has been restructured since that
 run. Its RAM read and the loads of its two 5,008-bit flop stages depended
@@ -770,13 +783,15 @@ of that unit alone, had the load average between 8 and 14, and its whole
      - Yosys wall time
      - Peak memory
    * - lane, bfly, vlane, blane
-     - 1.6, 1.9, 1.8 and 2.9 min
+     - 1.6, 1.9, 1.8 and 2.9 min, 2.8, 3.0, 3.3 and 4.1 min in the seventh
+       run
      - 0.2 GiB each
    * - cmd
      - 30.0 min
      - 3.1 GiB
    * - load
-     - 43.5 min, 103.6 min in the third run, 114.6 min in the sixth run
+     - 43.5 min, 103.6 min in the third run, 114.6 min in the sixth run,
+       stopped by the 120-minute cap in the seventh run
      - 3.1 GiB
    * - store
      - 25.1 min, 19.3 min in the third run, 42.8 min in the sixth run
@@ -785,7 +800,7 @@ of that unit alone, had the load average between 8 and 14, and its whole
      - 9.4 min
      - 3.1 GiB
    * - ntt
-     - 38.9 min
+     - 38.9 min, 63.3 min in the seventh run
      - 3.1 GiB
    * - vmu
      - 8.4 min
@@ -796,6 +811,9 @@ of that unit alone, had the load average between 8 and 14, and its whole
      - 3.1 GiB, 3.2 GiB in the fifth run
    * - integrity
      - 5.8 min, 5.9 min in the third run
+     - 3.1 GiB
+   * - bcu (table below)
+     - 15.7 min, 27.0 min in the seventh run
      - 3.1 GiB
 
 A rerun of the store engine alone, made after the engine took up to
@@ -820,7 +838,8 @@ at 1.6 and 3.0 GiB resident. The reduction lane is a repeated datapath
 block like the multiply-accumulate lane, so it is now a block of its own
 (``bred`` in ``syn/units.tsv``) and a black box in the unit run, and the
 cap is two hours of wall time. The unit run with both lane blocks as black
-boxes then completed in 19.6 minutes, with the figures in the table above.
+boxes then completed in 19.6 minutes. The seventh run, with the term of
+a scaling read in the read beat, gave the figures of the table above.
 
 .. list-table:: Runs of the conversion unit and its lane blocks (``make synth-unit``)
    :header-rows: 1
@@ -833,11 +852,15 @@ boxes then completed in 19.6 minutes, with the figures in the table above.
    * - blane (``vz_bcu_mac``)
      - 6.1 min
      - 0.24 GiB
-     - figures above, 7.6 min in all
+     - 7.6 min in all
    * - bred (``vz_bcu_reduce``)
      - 9.0 min
      - 0.23 GiB
-     - figures above, 10.8 min in all
+     - 10.8 min in all
+   * - blane and bred, seventh run
+     - 4.1 and 6.0 min
+     - 0.25 and 0.22 GiB
+     - figures above, 5.3 and 6.9 min in all
    * - bcu, lanes of ``vz_bcu_reduce`` inside
      - 49.9 min elaboration
      - 3.1 GiB
@@ -849,7 +872,11 @@ boxes then completed in 19.6 minutes, with the figures in the table above.
    * - bcu, both lane blocks as black boxes
      - 15.7 min
      - 3.1 GiB
-     - figures above, 19.6 min in all
+     - 19.6 min in all
+   * - bcu, seventh run, with the term of a scaling read
+     - 27.0 min
+     - 3.1 GiB
+     - figures above, 37.4 min in all
 
 The timing before placement leaves high-fanout nets unbuffered, because
 ``repair_design`` inserts no buffers without placement, so a path through
@@ -930,7 +957,7 @@ Layout
 ======
 
 The whole of ``vz_top`` is not laid out. After synthesis it holds
-14,373,770 standard cells, 920,898 flip-flops and 564 macros without the
+14,373,416 standard cells, 920,928 flip-flops and 564 macros without the
 128 scratchpad banks (table of the previous section), and OpenROAD needs
 far more than the 24 GiB of the build machine to place and route a design
 of that size. Layout is therefore run on the repeated datapath blocks and on
@@ -1419,16 +1446,15 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
-* A second run of the command processor,
-  scratchpad, NTT and vector units and of the blocks whose rows come from
-  the first run.
+* A run of the command processor, the scratchpad and the vector and
+  integrity units on the present design.
 * Layout of the whole of ``vz_top``, which does not fit the machine's
   memory.
 * Layout of the command processor (``make pnr BLOCK=cmd``), whose 493,771
   cells would take far longer than a few hours on the build machine.
-* Synthesis of the conversion unit since the term of a scaling read was
-  added to its read beat, and of the load engine since the key stream's
-  window on a shared port.
+* Synthesis of the load engine within the two-hour cap since the key
+  stream's window on a shared port, and of the load engine with the bounded
+  wait counters of the watchdog exemption (commit 656c675).
 * Timing with wire parasitics or propagated clocks for any unit other than
   the laid-out integrity unit, and hold
   timing of the units other than the ideal-clock figures of the
