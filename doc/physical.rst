@@ -389,14 +389,14 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The rows of the five blocks, the NTT and the conversion unit come from a
-seventh run on commit 7cf0020, whose RTL is the present design. The store
+The rows of the five blocks, the command processor, the NTT and the
+conversion unit come from a seventh run on commit 7cf0020, whose RTL is the present design. The store
 row comes from the sixth run and the automorphism row from the fifth, and
 the RTL of those two units, of ``vz_top`` and of the package has not
 changed since. The load row comes from the sixth run, made before the key
 stream's window on a shared port, because the seventh run of the load
-engine was stopped by the two-hour cap. The rows of the command processor,
-the scratchpad and the vector unit come from the first run and the
+engine was stopped by the two-hour cap. The rows of the scratchpad and the
+vector unit come from the first run and the
 integrity row from the third, and the RTL of each of those units has
 changed since.
 
@@ -465,13 +465,13 @@ changed since.
      - ``mod_i[317]`` to ``s3_fold_res[4]$_SDFFCE_PP0P_/D``
    * - cmd
      - 1
-     - 493,771
+     - 491,879
      - 40,800
      - 32
      - 262,144
-     - 66,451
-     - +363
-     - +1,013
+     - 66,430
+     - +351
+     - +1,000
      - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
    * - load
      - 1
@@ -555,18 +555,18 @@ changed since.
      - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,373,416
+     - 14,371,524
      - 920,928
      - 564
      - 2,199,360
-     - 1,889,541
+     - 1,889,520
      - +183
-     - +1,013
+     - +1,000
      -
 
 Every row meets 360 MHz at both corners before placement. The
 automorphism unit has the least margin at the slow corner (+183 ps), and
-the design totals carry that slack.
+the command processor at the fast corner (+1,000 ps).
 
 The paths that missed in the first run and their state are listed below.
 
@@ -642,7 +642,9 @@ beat, meets 360 MHz with +296 ps at the slow corner as before, on the same
 path from a read beat register into a lane's half input, and gained 30
 flip-flops and 265 cells. The NTT meets it with +599 ps (+575 ps in the
 first run), now on a path from a read beat register into a butterfly's
-modulus input. The load engine, with the key stream's window, was stopped
+modulus input. The command processor meets it with +351 ps (+363 ps in
+the first run) on the same path, from the APB request into the integrity
+unit's fault record pop, and holds 1,892 cells fewer. The load engine, with the key stream's window, was stopped
 by the two-hour cap of ``make synth-unit`` in technology mapping (ABC), at
 120 minutes of wall time, of which ABC had taken 64 minutes of processor
 time, with a peak of 3.2 GiB. That run is a failure and gives no figures.
@@ -787,7 +789,7 @@ of that unit alone, had the load average between 8 and 14, and its whole
        run
      - 0.2 GiB each
    * - cmd
-     - 30.0 min
+     - 30.0 min, 64.1 min in the seventh run
      - 3.1 GiB
    * - load
      - 43.5 min, 103.6 min in the third run, 114.6 min in the sixth run,
@@ -957,7 +959,7 @@ Layout
 ======
 
 The whole of ``vz_top`` is not laid out. After synthesis it holds
-14,373,416 standard cells, 920,928 flip-flops and 564 macros without the
+14,371,524 standard cells, 920,928 flip-flops and 564 macros without the
 128 scratchpad banks (table of the previous section), and OpenROAD needs
 far more than the 24 GiB of the build machine to place and route a design
 of that size. Layout is therefore run on the repeated datapath blocks and on
@@ -1236,7 +1238,7 @@ clock tree synthesis are listed above. Detailed routing used 10 GiB after
 violation, and was ended by the kernel's out-of-memory killer at 22.4 GiB.
 No cause of that growth was found, and the unit is listed without a routed
 figure after two attempts. The command processor, with
-493,771 cells after synthesis, was not laid out, because a run of that size
+491,879 cells after synthesis, was not laid out, because a run of that size
 takes far longer than a few hours on the build machine.
 
 Butterfly Netlist Simulation
@@ -1446,11 +1448,11 @@ Not Run
 
 The following were not run, and no figure above depends on them.
 
-* A run of the command processor, the scratchpad and the vector and
-  integrity units on the present design.
+* A run of the scratchpad and the vector and integrity units on the
+  present design.
 * Layout of the whole of ``vz_top``, which does not fit the machine's
   memory.
-* Layout of the command processor (``make pnr BLOCK=cmd``), whose 493,771
+* Layout of the command processor (``make pnr BLOCK=cmd``), whose 491,879
   cells would take far longer than a few hours on the build machine.
 * Synthesis of the load engine within the two-hour cap since the key
   stream's window on a shared port, and of the load engine with the bounded

@@ -183,10 +183,10 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree; its result buffer's head select into the scratchpad write request has +593 ps with the head pointer copied per bank group); store engine +593 ps and load engine +337 ps with the longest-waiting order of their transfer clients, the load engine measured before the key stream's shared-port window (the run with it stopped by the two-hour cap); conversion unit +296 ps and NTT +599 ps on commit 7cf0020; every other unit and block +296 ps or more; BC +1,013 ps | `make synth`, `make synth-unit` (blocks, ntt, bcu on 7cf0020; load, store, aut, integrity) |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,373,416 cells, 920,928 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (blocks, ntt, bcu on 7cf0020; load, store, aut, integrity) |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree; its result buffer's head select into the scratchpad write request has +593 ps with the head pointer copied per bank group); store engine +593 ps and load engine +337 ps with the longest-waiting order of their transfer clients, the load engine measured before the key stream's shared-port window (the run with it stopped by the two-hour cap); conversion unit +296 ps, command processor +351 ps and NTT +599 ps on commit 7cf0020; every other unit and block +296 ps or more; BC +1,000 ps (command processor) | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,371,524 cells, 920,928 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (second attempt, ports timed against its own clock tree) +522, +30, +1,373, +0.6 ps after clock tree synthesis, detailed routing ended by the out-of-memory killer at 22.4 GiB; command processor not laid out (493,771 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
+| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (second attempt, ports timed against its own clock tree) +522, +30, +1,373, +0.6 ps after clock tree synthesis, detailed routing ended by the out-of-memory killer at 22.4 GiB; command processor not laid out (491,879 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
@@ -314,10 +314,10 @@ with its reason.
   minutes of the two-hour cap of `make synth-unit`, and the run with the
   window (commit 7cf0020) was stopped by that cap in technology mapping, so
   it failed and gave no figures.
-* The synthesis rows of the command processor, the scratchpad and the
-  vector unit come from the first `make synth` and the integrity row from
-  its third run, all on RTL older than the present design. The blocks,
-  the NTT and the conversion unit were synthesized on commit 7cf0020, and
+* The synthesis rows of the scratchpad and the vector unit come from the
+  first `make synth` and the integrity row from its third run, all on RTL
+  older than the present design. The blocks, the command processor, the
+  NTT and the conversion unit were synthesized on commit 7cf0020, and
   the store and automorphism units have not changed since their runs.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
@@ -327,7 +327,7 @@ with its reason.
   machine, so layout is run per block and unit (`make pnr BLOCK=b`). The
   multiplier lane, the NTT butterfly, the vector lane, the conversion lane
   and one automorphism network slice are routed with no DRC violation and
-  meet setup and hold at both corners. The command processor (493,771
+  meet setup and hold at both corners. The command processor (491,879
   cells after synthesis) has not been laid out, because a run of that size
   takes far longer than a few hours on the build machine. The integrity
   unit's second attempt, with its ports timed against its own clock tree,
