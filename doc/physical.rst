@@ -644,13 +644,14 @@ flip-flops and 265 cells. The NTT meets it with +599 ps (+575 ps in the
 first run), now on a path from a read beat register into a butterfly's
 modulus input. The command processor meets it with +351 ps (+363 ps in
 the first run) on the same path, from the APB request into the integrity
-unit's fault record pop, and holds 1,892 cells fewer. The load engine, with the key stream's window, was stopped
-by the two-hour cap of ``make synth-unit`` in technology mapping (ABC), at
-120 minutes of wall time, of which ABC had taken 64 minutes of processor
-time, with a peak of 3.2 GiB. That run is a failure and gives no figures.
+unit's fault record pop, and holds 1,892 cells fewer. The load engine,
+with the key stream's window, was stopped by the two-hour cap of ``make
+synth-unit`` in technology mapping (ABC), at 120 minutes of wall time, of
+which ABC had taken 64 minutes of processor time, with a peak of 3.2 GiB.
+That run is a failure and gives no figures.
 
-The automorphism unit's result buffer has been restructured since that
-run. Its RAM read and the loads of its two 5,008-bit flop stages depended
+The automorphism unit's result buffer has been restructured since the
+first run. Its RAM read and the loads of its two 5,008-bit flop stages depended
 on the write grant of the same cycle, and the RAM read enable reaches every
 macro of the buffer. The RAM output now holds its row as a third stage in
 front of two slots that are filled and emptied in turn, so the RAM read and
