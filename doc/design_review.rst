@@ -300,13 +300,16 @@ part in the change worked cases through it.
      - Yielded beats are shared among the streams of each transfer client
        in rotation, and the watchdog does not count a cycle in which a
        transfer beat of the job waits for the scratchpad, presented and
-       refused or held in the engine's buffers.
+       refused or held in the engine's buffers, as long as its group has
+       not waited past the scratchpad's bound of eight cycles.
      - ``make test-top`` (aut:four_beside) and ``make test-top-long``
        (vmu:four_beside_mul), four queues' LOAD and STORE jobs beside
        thirteen automorphism steps and beside chained VMU_MUL steps, all at
        WDOG_DEFAULT set to the stated 1,484 cycles, ``make test-integrity`` (waiting cycles neither count
        nor restart the watchdog), ``make test-load`` and ``make test-store``
-       (a job is reported waiting only with a refused group or a held beat)
+       (a job is reported waiting only with a refused group or a held beat,
+       and no longer once its group has waited past the bound:
+       refused_bound)
    * - DR-19
      - medium
      - A key-stream window of 64 bursts per port fills the tracker pool, so
