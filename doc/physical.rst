@@ -390,10 +390,10 @@ are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
 The rows of the five blocks, the command processor, the NTT and the
-conversion unit come from a seventh run on commit 7cf0020, whose RTL is the present design. The store
-row comes from the sixth run and the automorphism row from the fifth, and
-the RTL of those two units, of ``vz_top`` and of the package has not
-changed since. The load row comes from the sixth run, made before the key
+conversion unit come from a seventh run on commit 7cf0020, whose RTL of
+those units is the present design. The automorphism row comes from the
+fifth run, and its RTL has not changed since. The store row comes from the
+sixth run, before the group wait counts of the bounded watchdog exemption. The load row comes from the sixth run, made before the key
 stream's window on a shared port, because the seventh run of the load
 engine was stopped by the two-hour cap. The rows of the scratchpad and the
 vector unit come from the first run and the
@@ -1456,8 +1456,8 @@ The following were not run, and no figure above depends on them.
 * Layout of the command processor (``make pnr BLOCK=cmd``), whose 491,879
   cells would take far longer than a few hours on the build machine.
 * Synthesis of the load engine within the two-hour cap since the key
-  stream's window on a shared port, and of the load engine with the bounded
-  wait counters of the watchdog exemption (commit 656c675).
+  stream's window on a shared port, and of the load and store engines
+  with the group wait counts of the bounded watchdog exemption.
 * Timing with wire parasitics or propagated clocks for any unit other than
   the laid-out integrity unit, and hold
   timing of the units other than the ideal-clock figures of the

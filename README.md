@@ -324,8 +324,11 @@ with its reason.
 * The synthesis rows of the scratchpad and the vector unit come from the
   first `make synth` and the integrity row from its third run, all on RTL
   older than the present design. The blocks, the command processor, the
-  NTT and the conversion unit were synthesized on commit 7cf0020, and
-  the store and automorphism units have not changed since their runs.
+  NTT and the conversion unit were synthesized on commit 7cf0020, whose
+  RTL of those units is the present one. The automorphism unit has not
+  changed since its run. The store row, like the load row, predates the
+  group wait counts of the bounded watchdog exemption, which add a few
+  gates between the scratchpad grant and the registered waiting flags.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
@@ -390,7 +393,8 @@ with its reason.
   Register map forbids SEED_DATA writes at or above 15,360 and only such a
   write moves SEED_ADDR there; regs:seed_addr_wrap stops at 15,360. Of the
   write-one-to-clear bits only CPL is written in the cycle of its set,
-  because the datasheet ties the set of FAULT, QSTOP and QUEUE_FAILED to no
-  cycle seen at the ports. regs:meet_seed_valid takes the cycle in which
+  because the datasheet ties FAULT and QSTOP only to cycles seen through
+  register reads (Interface Datasheet, section Interrupt) and QUEUE_FAILED
+  to no cycle. regs:meet_seed_valid takes the cycle in which
   `seed_ded_t` is valid as the cycle of the VALID clear, since the
   datasheet gives no latency from that report to the clear.
