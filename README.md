@@ -183,7 +183,7 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree; its result buffer's head select into the scratchpad write request has +593 ps with the head pointer copied per bank group); store engine +593 ps and load engine +337 ps with the longest-waiting order of their transfer clients, the load engine measured before the key stream's shared-port window (the run with it stopped by the two-hour cap); conversion unit +296 ps, command processor +351 ps and NTT +599 ps on commit 7cf0020; every other unit and block +296 ps or more; BC +1,000 ps (command processor) | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree; its result buffer's head select into the scratchpad write request has +593 ps with the head pointer copied per bank group); store engine +593 ps and load engine +337 ps with the longest-waiting order of their transfer clients, both measured before the group wait counts of the bounded watchdog exemption and the load engine also before the key stream's shared-port window (the run with it stopped by the two-hour cap); conversion unit +296 ps, command processor +351 ps and NTT +599 ps on commit 7cf0020; every other unit and block +296 ps or more; BC +1,000 ps (command processor) | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,371,524 cells, 920,928 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (second attempt, ports timed against its own clock tree) +522, +30, +1,373, +0.6 ps after clock tree synthesis, detailed routing ended by the out-of-memory killer at 22.4 GiB; command processor not laid out (491,879 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
