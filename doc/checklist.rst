@@ -47,7 +47,7 @@ The port and reset items are listed below.
      - regs:access
    * - PSTRB ignored, every write a full word
      - Ports
-     - none (the host drives PSTRB all ones)
+     - ports:strobe_rw, ports:strobe_ro, ports:strobe_clear, ports:strobe_random
    * - Write to a read-only register or a refused write: PSLVERR, no effect
      - Ports, Register map
      - apb:registers, regs:access
@@ -62,7 +62,7 @@ The port and reset items are listed below.
      - every case (memory model)
    * - BREADY high outside reset, RREADY low only with a full skid buffer
      - Ports
-     - none
+     - every case (AXI port checker), ports:ready_after_reset
    * - Read data in any order across IDs
      - Ports
      - every case (memory model returns due bursts at random)
@@ -366,10 +366,19 @@ listed below.
      - errors:detail_ntt_sum, errors:detail_aut_sum (the half changed by the force is not compared)
    * - DETAIL of NTT, vector, automorphism and conversion SPAD_DED, RESIDUE, SEED_DED, MOD_DED and CONST_DED events
      - Detected errors, unit sections
-     - none at the top level (the model does not predict which beat or row is checked first)
+     - detail:ntt_spad_ded (beat not compared), detail:vmu_spad_ded,
+       detail:aut_spad_ded, detail:bcu_ext_spad_ded, detail:bcu_lincomb_spad_ded,
+       detail:bcu_rescale_ded, detail:bcu_rescale_last_ded, detail:seed_ded,
+       detail:const_ded, detail:ntt_residue, detail:vmu_residue,
+       detail:aut_residue, detail:bcu_residue (pass, row, term and chunk of a
+       forced residue error not compared), detail:mod_ded; MOD_DED of these
+       units with its UNIT fixed is not produced at the top level
    * - DETAIL of key-stream and constant-block events
      - Detected errors
-     - none at the top level (the model masks DETAIL of these cases)
+     - detail:key_slverr, detail:key_range, detail:key_trailer,
+       detail:key_checksum, detail:key_mod_ded, detail:const_slverr,
+       detail:const_trailer; MOD_DED of a constant block is not produced at
+       the top level
    * - UNIT 9, STEP and LIMB zero for WATCHDOG and DRAIN_TIMEOUT
      - Detected errors
      - errors:watchdog, errors:drain_timeout, errors:b_withheld, regs:wdog_default
