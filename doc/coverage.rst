@@ -90,33 +90,33 @@ a crash of the report) fails its check.
 Complete run
 ============
 
-The complete run was made on the tree at commit 2521371 with
-``make coverage JOBS=2 COV_PAR=2 TB_PAR=2``. It took 5,465 s of wall time.
-All 270 runs passed: the 11 unit suites and the 259 top-level cases of the
-two lists at that commit (164 in ``top.list``, 95 in ``top_long.list``),
+The complete run was made on the tree at commit dfe9a86 with
+``make coverage JOBS=3 COV_PAR=2 TB_PAR=3`` on six cores shared with
+syntheses and other test builds. It took 6,350 s of wall time. The RTL of
+that commit is the present design. The tests added since (section
+`Changes after the complete run`_) were not part of the run. All 329 runs passed: the 11
+unit suites and the 318 top-level cases of the two lists at that commit,
 with no known failure among them. Its results are summarized below.
 
-.. list-table:: Results of the complete make coverage at 2521371
+.. list-table:: Results of the complete make coverage at dfe9a86
    :header-rows: 1
    :widths: 40 60
 
    * - Item
      - Result
    * - Runs
-     - 270 of 270 passed
+     - 329 of 329 passed
    * - Lines of ``rtl/``
-     - 6,665 of 6,667 (100.0%)
+     - 6,644 of 6,645 (100.0%)
    * - Branches of ``rtl/``
-     - 2,026 of 2,030 (99.8%)
+     - 2,010 of 2,014 (99.8%)
    * - Cover points
-     - 113 of 115 hit, 1 known miss, 1 missed
+     - 114 of 115 hit, 1 known miss
    * - Closing line
-     - ``coverage: 121 passed, 1 failed``
+     - ``coverage: 122 passed, 0 failed``
 
-The failed check is the cover point c_load_const_both (section
-`Cover points`_). The other 121 checks passed: the seven run, figure and
-list checks, the 113 points that were hit and the known miss
-c_store_fence_held.
+Every check passed: the seven run, figure and list checks, the 114 points
+that were hit and the known miss c_store_fence_held.
 
 Line and branch coverage
 ========================
@@ -124,7 +124,7 @@ Line and branch coverage
 The figures of each unit in the complete run, unit and top-level data
 merged, are listed below.
 
-.. list-table:: Line and branch coverage of rtl/ in the complete run at 2521371
+.. list-table:: Line and branch coverage of rtl/ in the complete run at dfe9a86
    :header-rows: 1
    :widths: 20 40 40
 
@@ -132,45 +132,45 @@ merged, are listed below.
      - Lines
      - Branches
    * - aut
-     - 399 / 399, 100.0%
-     - 164 / 164, 100.0%
+     - 384 / 384, 100.0%
+     - 158 / 158, 100.0%
    * - bcu
-     - 602 / 602, 100.0%
-     - 212 / 212, 100.0%
+     - 573 / 573, 100.0%
+     - 198 / 198, 100.0%
    * - cmd
      - 1,058 / 1,058, 100.0%
      - 322 / 322, 100.0%
    * - common
-     - 272 / 272, 100.0%
-     - 102 / 102, 100.0%
+     - 302 / 302, 100.0%
+     - 116 / 116, 100.0%
    * - integrity
-     - 277 / 278, 99.6%
+     - 278 / 278, 100.0%
      - 72 / 74, 97.3%
    * - load
-     - 1,441 / 1,441, 100.0%
-     - 376 / 376, 100.0%
+     - 1,475 / 1,475, 100.0%
+     - 388 / 388, 100.0%
    * - ntt
-     - 672 / 672, 100.0%
-     - 232 / 232, 100.0%
+     - 644 / 644, 100.0%
+     - 218 / 218, 100.0%
    * - spad
      - 285 / 285, 100.0%
      - 59 / 60, 98.3%
    * - store
-     - 1,046 / 1,047, 99.9%
-     - 313 / 314, 99.7%
+     - 1,060 / 1,061, 99.9%
+     - 319 / 320, 99.7%
    * - top
      - 11 / 11, 100.0%
      - none
    * - vmu
-     - 602 / 602, 100.0%
-     - 174 / 174, 100.0%
+     - 574 / 574, 100.0%
+     - 160 / 160, 100.0%
    * - Total
-     - 6,665 / 6,667, 100.0%
-     - 2,026 / 2,030, 99.8%
+     - 6,644 / 6,645, 100.0%
+     - 2,010 / 2,014, 99.8%
 
 Both totals pass the 90% target, and every unit reaches 97.3% of its
-branches or more. The six points that were missed are listed below with the
-source they stand for.
+branches or more. The five points that were missed are listed below with
+the source they stand for.
 
 .. list-table:: Lines and branches missed in the complete run
    :header-rows: 1
@@ -181,15 +181,6 @@ source they stand for.
      - Missed
      - Code
      - Reason
-   * - ``rtl/integrity/vz_integrity.sv``
-     - 83
-     - line
-     - default item of ``src_unit``
-     - Unreachable, because ``src_unit`` is called only with source
-       indices 0 to NumErrSrc-1, each of which has its own item. The
-       exclusion written for it named line 78, where the function stood
-       before five lines were added above it, so the run excluded the
-       ErrLoad item instead. The entry now names line 83.
    * - ``rtl/integrity/vz_integrity.sv``
      - 407
      - branch
@@ -228,7 +219,7 @@ and listed with their conditions and tests in ``dv/cov/coverpoints.txt``. A
 point passes only when the test named for it hits it. The plan holds 115
 points, and their hits in the complete run are listed below by group.
 
-.. list-table:: Cover points in the complete run at 2521371
+.. list-table:: Cover points in the complete run at dfe9a86
    :header-rows: 1
    :widths: 52 10 10 28
 
@@ -266,8 +257,8 @@ points, and their hits in the complete run are listed below by group.
      -
    * - LOAD contexts and the constant context's two consumers
      - 4
-     - 3
-     - c_load_const_both
+     - 4
+     -
    * - First burst of a limb held by the store fence or by full limb
        entries
      - 2
@@ -299,35 +290,22 @@ points, and their hits in the complete run are listed below by group.
      -
    * - Total
      - 115
-     - 113
-     - 2
+     - 114
+     - 1
 
 c_load_const_both samples both constant requests, of the vector unit and of
-the conversion unit, valid in one cycle. No top-level case of the complete
-run hit it, and only ``test-load`` did. The load engine's constant context
+the conversion unit, valid in one cycle. The load engine's constant context
 takes a request only while it is idle, and a unit presents its next request
 only after the step that used the last block has been set up, so the two
 requests can meet only while the context is busy with a block whose consumer
-has already moved on. The case bcu:const_both, added after the complete run,
-makes that happen. Queue 0 runs a VMU_MULC job whose constant data burst is
-held for 8,000 cycles after its AR, and a read error on the job's LOAD,
-itself held for 600 cycles, aborts the job while the context still waits for
-that burst. Queue 1 (BCU_RESCALE) and queue 2 (VMU_MULC) are rung once the
-error is in, and both units then present their requests while the context
-drains. The testbench counts the cycles in which both requests are valid,
-the same condition as the cover point, and the case fails when the count is
-zero. The case also checks that the constant burst was still held when the
-other queues were rung. ``coverpoints.txt`` now names bcu:const_both for
-this point.
-
-bcu:const_both was also run alone on a coverage build of the top-level
-testbench (``tb_vz_top`` on the reduced scratchpad) of the present tree,
-with its data file in ``build/cov/data/``. ``make cov-report
-COV_UNITS=""``, with the case list holding this case only, reports
-c_load_const_both hit by bcu:const_both, 6,942 times. That report's other
-checks fail, because the data of one case is not a complete run, and it
-shows that the corrected exclusion of the integrity unit matches its
-default item at line 83.
+has already moved on. The case bcu:const_both makes that happen. Queue 0
+runs a VMU_MULC job whose constant data burst is held for 8,000 cycles
+after its AR, and a read error on the job's LOAD, itself held for 600
+cycles, aborts the job while the context still waits for that burst. Queue
+1 (BCU_RESCALE) and queue 2 (VMU_MULC) are rung once the error is in, and
+both units then present their requests while the context drains. The
+testbench also counts the cycles in which both requests are valid and fails
+the case when the count is zero.
 
 ``dv/cov/known_misses.txt`` lists c_store_fence_held. That point is at the
 store engine's issue stage, after the step records, and the records already
@@ -435,63 +413,21 @@ the source-to-unit functions of the integrity unit and its fault log. Two
 remove the elaboration-time functions of the RAM tile wrappers, which only
 compute localparams and never run in simulation. An entry that no longer
 matches any point fails the check, and the report prints the source text of
-each excluded line so that a shifted line number shows. The integrity
-unit's entry had shifted (section `Line and branch coverage`_), and it
-still matched a point, so the check did not catch it.
+each excluded line so that a shifted line number shows.
 
 Changes after the complete run
 ==============================
 
-The present tree differs from commit 2521371 by the additions below, which
-no complete ``make coverage`` has measured.
+The RTL of the present tree is that of commit dfe9a86. The tests added
+since were run without coverage and are listed below.
 
-* RTL: the shared step queue ``vz_step_queue`` in the NTT, vector,
-  automorphism and conversion units, and the automorphism result buffer's
-  RAM read decided a cycle ahead and registered per macro group, and the
-  error-detail term carried beside each read of the conversion unit.
-* Top-level cases: nine ordering cases in ``top_long.list``
-  (ordering:cpl_after_writes to ordering:retire_wait_wdog),
-  ordering:wait_prev_overwrite in ``top.list``, and bcu:const_both (seed
-  9400) in ``top.list``.
-* Unit testbenches: the step queue test of ``test-common``, the counts of
-  injected errors in ``test-load``, ``test-store`` and ``test-cmd``, and the
-  read error term test ``ded_term`` of ``test-bcu``.
-* Top-level testbench: the count of cycles with both constant requests
-  valid, and the check that the first error event of bcu:abort_both_bcu and
-  bcu:abort_both_aut came from the forced unit.
-* The exclusion of the unreachable default of ``src_unit`` moved to line 83.
-
-The changed top-level cases were run without coverage on the present tree,
-and ``make test-top JOBS=2`` was run once after them. Their results are
-listed below.
-
-.. list-table:: Runs on the present tree without coverage
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - bcu:const_both
-     - passed; the constant burst was still held when queues 1 and 2 were
-       rung, both requests were valid in 6,944 cycles, queue 0's job
-       completed OK at its second attempt (READ_SLVERR on LOAD limb 3 at
-       the first)
-   * - bcu:abort_both_bcu
-     - passed; 9 words changed by the force, first error event from the
-       conversion unit alone, last scratchpad read 2 and 3 cycles after it,
-       both units released 24 and 27 cycles after it, record UNIT 8 and
-       cause RESIDUE
-   * - bcu:abort_both_aut
-     - passed; 5 words changed by the force, first error event from the
-       automorphism unit alone, record UNIT 7 and cause RESIDUE
-   * - ``make test-top JOBS=2``
-     - ``166 passed, 0 failed``, no known failures
-
-A copy of bcu:abort_both_bcu whose check named the automorphism unit as the
-forced one failed, as did a conversion case without vector steps given the
-check of both constant requests, so both new checks can fail. Because the
-RTL changed after 2521371, the figures of the complete run are not a
-measurement of the present design.
+* Top-level cases regs:seed_addr_wrap, regs:wdog_default_expire,
+  regs:wdog_default_ok, regs:fault_overflow_pop, regs:meet_irq_clear,
+  regs:meet_cr_head, regs:meet_tail_edge and regs:meet_seed_valid, with the
+  host model's accesses timed on a held completion B and on ``seed_ded_t``.
+* The scratchpad testbench's clear_first test.
+* Five cases moved from ``top.list`` to ``top_long.list``, which changes
+  neither list's union.
 
 What was not measured
 =====================
