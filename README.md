@@ -192,7 +192,7 @@ Each figure below names the make target that measured it.
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
 | Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 206 cases, 206 passed, no known failures (`make test-top JOBS=3` before the register cases regs:seed_addr_wrap to regs:meet_seed_valid were added); those eight cases and the other regs and apb cases, with the queues, lifecycle and retire cases, run alone on the present tree: 36 passed, no known failure, of 214 cases in `dv/tests/cases/top.list`; `make test-top-long`: 104 cases, 104 passed (`JOBS=2`, 15 minutes); `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make test-top-full` |
-| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit 2521371, 270 of 270 runs passed (11 unit suites, 259 top-level cases): lines 6,665 of 6,667 (100.0%), branches 2,026 of 2,030 (99.8%), every unit at 97.3% of branches or more, 113 of 115 cover points hit, c_store_fence_held a listed known miss and c_load_const_both missed, closing line `coverage: 121 passed, 1 failed`; the case written for c_load_const_both (bcu:const_both) hits it in a coverage run of that case alone on the present tree; the RTL changes since 2521371 have not been measured by a complete run (`doc/coverage.rst`) | `make coverage` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit dfe9a86, whose RTL is the present design, 329 of 329 runs passed (11 unit suites, 318 top-level cases): lines 6,644 of 6,645 (100.0%), branches 2,010 of 2,014 (99.8%), every unit at 97.3% of branches or more, 114 of 115 cover points hit and c_store_fence_held a listed known miss, closing line `coverage: 122 passed, 0 failed`, 6,350 s on six cores shared with other runs; the register cases and the scratchpad's clear_first test added since were not in it (`doc/coverage.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`). M156 to M167, on the group wait counts of the load and store engines, were each run against `test-load:refused_bound` or `test-store:refused_bound` and all 12 killed, and M100 is killed by `test-spad:clear_first`. On the present design `make mutants-eqy` proved 9 of its 12 rows (M04, M07, M08, M26, M40, M59, M71, M92 and M124, the last new) and left M66, M136 and M137 of the store read scheduler undecided at 600 s, so those three are listed survivors again; `make mutants-eqy-controls` found the control of every proved row different | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) on the present design with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover) | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s, and 386 s again with the shared-port window, whose flag the harness leaves free), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
@@ -301,19 +301,9 @@ with its reason.
   issue stage and limb tracking with address generation and the ports left
   free, and has no simulation run of its harness. That a port presents an
   AW only after the burst's push is read from the port's design, not proved.
-* The last complete `make coverage` ran on commit 2521371, before the
-  shared step queue of the compute units, the automorphism result buffer's
-  read one cycle ahead and head copies, the key stream's window on a shared
-  port, the conversion unit's error term, the AXI port checkers and the
-  ordering, sharing, DETAIL and port cases were taken in, so its figures
-  are not those of the present design. It missed the
-  cover point c_load_const_both (both constant consumers requesting in one
-  cycle). bcu:const_both now reaches it, in `make test-top` by the
-  testbench's own count of that condition and in a coverage run of that
-  case alone, not yet in a complete run. The
-  store fence point at the issue stage (`c_store_fence_held`) is listed as
-  a known miss, because the step records hold a fenced job's steps before
-  they reach it.
+* The cover point of the store fence at the issue stage
+  (`c_store_fence_held`) is a listed known miss of `make coverage`, because
+  the step records hold a fenced job's steps before they reach it.
 * The automorphism unit meets 360 MHz before placement with +183 ps at the
   slow corner (`make synth-unit UNIT=aut`, Physical Design Datasheet,
   section Unit Synthesis and Timing), on a path from the scratchpad's read
