@@ -87,14 +87,17 @@ cases are in `dv/tests/cases/top_long.list` and run in `make test-top-long`
 outside CI.
 
 The time of `.ci/run` was measured on two cores with
-`taskset -c 0,1 bash .ci/run` in a fresh clone, with an empty HOME and an
-empty compiler cache (ccache and the Python packages were already installed,
-so their download is not included), while a layout, a synthesis and test
-builds ran on the other six cores. The last run, with 205 top-level cases in
-CI, took 69.9 minutes and passed: lint and elaboration side by side 4.4
-minutes, the unit suites 17.9, `test-top` 30.5 (13.2 of them for the
-testbench build) and `mutants-ci` 17.1. It misses the target of 45 minutes
-(see known issues).
+`taskset -c 0,1 bash .ci/run` in a fresh clone of the present tree, with an
+empty HOME and an empty compiler cache (ccache and the Python packages were
+already installed, so their download is not included), while `make
+coverage`, an equivalence proof run and one synthesis ran on the other six
+cores. It passed in 95.6 minutes against the budget of 60: lint and
+elaboration side by side 7.8 minutes, the unit suites 24.4, `test-top` 38.6
+(15.5 of them for the testbench build, 217 cases) and `mutants-ci` 24.8.
+An earlier run of the tree before the register, retire and detail cases
+took 80.3 minutes, and a run with the checks in two lanes side by side
+took 84.4, because the run is bound by its processor time (see known
+issues).
 
 The following targets run outside CI. Their last results are in the
 measured-results table below, each with the target that produced it.
@@ -191,7 +194,7 @@ Each figure below names the make target that measured it.
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
-| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 206 cases, 206 passed, no known failures (`make test-top JOBS=3` before the register cases regs:seed_addr_wrap to regs:meet_seed_valid were added); those eight cases and the other regs and apb cases, with the queues, lifecycle and retire cases, run alone on the present tree: 36 passed, no known failure, of 214 cases in `dv/tests/cases/top.list`; `make test-top-long`: 104 cases, 104 passed (`JOBS=2`, 15 minutes); `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make test-top-full` |
+| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 217 cases, 217 passed, no known failures, on the present tree (two-core `.ci/run` above); `make test-top-long`: 109 cases, of which the 104 that were in it before five moved from `top.list` passed in a run before the bounded watchdog exemption, and all 318 cases of both lists at commit dfe9a86 (the present RTL) passed in `make coverage`; `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make coverage`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit dfe9a86, whose RTL is the present design, 329 of 329 runs passed (11 unit suites, 318 top-level cases): lines 6,644 of 6,645 (100.0%), branches 2,010 of 2,014 (99.8%), every unit at 97.3% of branches or more, 114 of 115 cover points hit and c_store_fence_held a listed known miss, closing line `coverage: 122 passed, 0 failed`, 6,350 s on six cores shared with other runs; the register cases and the scratchpad's clear_first test added since were not in it (`doc/coverage.rst`) | `make coverage` |
 | Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`). M156 to M167, on the group wait counts of the load and store engines, were each run against `test-load:refused_bound` or `test-store:refused_bound` and all 12 killed, and M100 is killed by `test-spad:clear_first`. On the present design `make mutants-eqy` proved 9 of its 12 rows (M04, M07, M08, M26, M40, M59, M71, M92 and M124, the last new) and left M66, M136 and M137 of the store read scheduler undecided at 600 s, so those three are listed survivors again; `make mutants-eqy-controls` found the control of every proved row different | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) on the present design with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover) | `make formal` |
@@ -210,19 +213,15 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* `.ci/run` takes 69.9 minutes on two cores against a target of 45 (see
-  Use). Two earlier runs with 164 top-level cases took 46.1 and 47.9
-  minutes, and before the CI set of mutants, the single-test rows, the unit
-  optimization levels and the shorter top-level list it took about 110
-  minutes. The 41 cases added since (port rules, DETAIL of every error
-  cause, ring sharing, both constant consumers) add about 6 minutes, and the
-  last run shared the machine's memory with a layout that grew to 22 GiB, so
-  every part ran slower than before (the unit suites 17.9 minutes against
-  12.0, the testbench build 13.2 against 8.8). The largest parts are the
-  top-level cases and testbench build, the scratchpad, NTT and
-  command-processor suites, and mutant rows whose one-line change moves
-  code between Verilator's output groups, so that the compiler cache serves
-  few of their files.
+* `.ci/run` takes 95.6 minutes on two cores against the budget of 60 (see
+  Use). Running the checks in two lanes did not help, because the run is
+  bound by processor time. Most of it goes to Verilator builds: each unit
+  testbench spends 80 to 230 s in its C++ compile and the command
+  processor's 106 s in Verilator itself, the top-level testbench build
+  takes 15.5 minutes, and each of the 30 mutant rows of the CI set builds
+  its unit testbench again. No top-level case takes more than 46 processor
+  seconds, so moving cases to `make test-top-long` saves little without
+  leaving a feature without a CI case.
 * The key inner product with one digit meets its read-port target with
   little margin, 85.1% of the cycles against 85% at a fixed 200-cycle read
   latency (`make perf-keyswitch`, vmu:perf_d1). With one digit the vector
