@@ -333,6 +333,12 @@ class Case:
         self.moduli[index] = mod
         return mod
 
+    def ntt_moduli(self, log_n, count):
+        """Moduli 0 to count-1 from the NTT primes of log_n; their indices."""
+        for index, q in enumerate(arith.ntt_primes(log_n, count)):
+            self.modulus(index, q)
+        return list(range(count))
+
     def limbs(self, log_n, mods, fill="random", stride=None, trailer=True, addr=None):
         """Input limbs with trailers in memory; fill is 'random', 'qm1' or a list of arrays."""
         n = 1 << log_n

@@ -5,7 +5,6 @@
 from vzmodel import Case
 from vzmodel import emit
 from vzmodel import spec
-from vzmodel.arith import ntt_primes
 from vzmodel.engine import Abort
 
 LOG_N = 12
@@ -44,12 +43,6 @@ WRITE_DEFER = 1500
 # -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
-
-def moduli(case, count):
-    for index, q in enumerate(ntt_primes(LOG_N, count)):
-        case.modulus(index, q)
-    return list(range(count))
-
 
 def transfer_job(queue, src, dst, **kwargs):
     """LOAD of every limb of src and a STORE of them, chained limb by limb."""
@@ -199,7 +192,7 @@ def build(variant, seed):
         # write outstanding
         case.retry_limit = 1
         case.write_retry_limit = True
-        mods = moduli(case, 4)
+        mods = case.ntt_moduli(LOG_N, 4)
         queue = case.queue(0, dr_size_log=2, cr_size_log=2)
         dst = case.out_limbs(LOG_N, mods[:1])
         failing_job(case, queue, case.limbs(LOG_N, mods[:2]), dst, 2)
@@ -216,7 +209,7 @@ def build(variant, seed):
         # the B of limb 0's first burst is held past DRAIN_TIMEOUT; the job
         # holds the whole scratchpad, and so does the job of queue 1
         case.registers = [(spec.REG_DRAIN_TIMEOUT, DRAIN_TIMEOUT)]
-        mods = moduli(case, 4)
+        mods = case.ntt_moduli(LOG_N, 4)
         queue = case.queue(0, dr_size_log=2, cr_size_log=2)
         src = case.limbs(LOG_N, mods[:2])
         dst = case.out_limbs(LOG_N, mods[:1])
@@ -240,7 +233,7 @@ def build(variant, seed):
         # the WAIT_PREV job reads the data of an OK job whose first burst
         # landed late.
         case.registers = [(spec.REG_DRAIN_TIMEOUT, DRAIN_TIMEOUT)]
-        mods = moduli(case, 4)
+        mods = case.ntt_moduli(LOG_N, 4)
         queue = case.queue(0, dr_size_log=2, cr_size_log=2)
         old = case.limbs(LOG_N, mods[:1])
         victim = failing_job(case, queue, case.limbs(LOG_N, mods[:2]), old, 1)
@@ -266,7 +259,7 @@ def build(variant, seed):
         # faults with a write outstanding; the job of queue 1 needs every page
         case.retry_limit = 0
         case.write_retry_limit = True
-        mods = moduli(case, 3)
+        mods = case.ntt_moduli(LOG_N, 3)
         queue = case.queue(0, dr_size_log=2, cr_size_log=2)
         src = case.limbs(LOG_N, mods[:2])
         dst = case.out_limbs(LOG_N, mods[:1])

@@ -6,7 +6,6 @@ from vzmodel import Case
 from vzmodel import emit
 from vzmodel import spec
 from vzmodel import vmu
-from vzmodel.arith import ntt_primes
 from vzmodel.engine import Abort
 
 LOG_N = 12
@@ -33,12 +32,6 @@ LONG_HOLD = 5000
 # -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
-
-def moduli(case, count):
-    for index, q in enumerate(ntt_primes(LOG_N, count)):
-        case.modulus(index, q)
-    return list(range(count))
-
 
 def transfer_job(queue, src, dst, sync_whole=False, **kwargs):
     job = queue.job(log_n=LOG_N, region_slots=src.count, window=Case.window_of(dst), **kwargs)
@@ -140,7 +133,7 @@ def build(variant, seed):
         # fetched while that traffic runs and read a constant block and key
         # material from the descriptor ring. Every record lands inside the
         # first job's window.
-        mods = moduli(case, 3)
+        mods = case.ntt_moduli(LOG_N, 3)
         queue = case.queue(0, dr_size_log=6, cr_size_log=8)
         src = case.limbs(LOG_N, mods[:1], addr=queue.dr_base + 4 * spec.BURST_BYTES)
         dst = case.out_limbs(LOG_N, mods[:1], addr=queue.cr_base)
@@ -173,7 +166,7 @@ def build(variant, seed):
         # scratchpad, so the job of queue 1 runs only once that region is free.
         case.retry_limit = 0
         case.write_retry_limit = True
-        mods = moduli(case, 4)
+        mods = case.ntt_moduli(LOG_N, 4)
         src = case.limbs(LOG_N, mods)
         queue = case.queue(0, dr_size_log=2, cr_size_log=2)
         faulting_job(case, queue, src)
@@ -194,7 +187,7 @@ def build(variant, seed):
         case.registers = [(spec.REG_DRAIN_TIMEOUT, DRAIN_TIMEOUT)]
         case.retry_limit = 0
         case.write_retry_limit = True
-        mods = moduli(case, 5)
+        mods = case.ntt_moduli(LOG_N, 5)
         src = case.limbs(LOG_N, mods[:4])
         victim = faulting_job(case, case.queue(0, dr_size_log=2, cr_size_log=2), src)
         late = src.limb_addr(1)
@@ -221,7 +214,7 @@ def build(variant, seed):
     elif variant == "wait_prev_holds":
         # Queue 3 holds a long job whose LOAD burst is withheld, a WAIT_PREV
         # job and a short job, and queue 9 holds another short job.
-        mods = moduli(case, 4)
+        mods = case.ntt_moduli(LOG_N, 4)
         queue = case.queue(3, dr_size_log=2, cr_size_log=2)
         long_src = case.limbs(LOG_N, mods[:1])
         transfer_job(queue, long_src, case.out_limbs(LOG_N, mods[:1]))
