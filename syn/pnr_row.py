@@ -4,8 +4,10 @@
 # =============================================================================
 
 import argparse
+import math
 import pathlib
 import re
+import sys
 
 parser = argparse.ArgumentParser()
 parser.add_argument("--block", required=True)
@@ -14,7 +16,7 @@ parser.add_argument("--report", required=True, type=pathlib.Path)
 parser.add_argument("--logs", required=True, type=pathlib.Path)
 args = parser.parse_args()
 
-report = args.report.read_text()
+report = args.report.read_text() if args.report.exists() else ""
 
 
 def figure(pattern):
@@ -22,10 +24,21 @@ def figure(pattern):
     return match.group(1) if match else "?"
 
 
+def number(text):
+    try:
+        value = float(text)
+    except (TypeError, ValueError):
+        return None
+    return value if math.isfinite(value) else None
+
+
 def slack(corner, kind):
     match = re.search(rf"corner {corner} setup_ws (\S+) ps hold_ws (\S+) ps", report)
-    value = match.group(1 if kind == "setup" else 2) if match else "?"
-    return value if value == "?" else f"{float(value):+.0f}"
+    return number(match.group(1 if kind == "setup" else 2)) if match else None
+
+
+def shown(value):
+    return "?" if value is None else f"{value:+.0f}"
 
 
 # -----------------------------------------------------------------------------
@@ -34,7 +47,8 @@ def slack(corner, kind):
 
 route_log = args.logs / "5_2_route.log"
 counts = re.findall(r"Number of violations = (\d+)", route_log.read_text()) if route_log.exists() else []
-drc = counts[-1] if counts else "?"
+drc = int(counts[-1]) if counts else None
+nets = re.search(r"report: nets routed (\d+) of (\d+)", report)
 
 seconds = 0.0
 peak_kb = 0
@@ -57,13 +71,39 @@ columns = [
     ("macros", figure(r"report: macros (\d+)")),
     ("flops", figure(r"report: flops (\d+)")),
     ("area_um2", figure(r"report: area (\d+) um2")),
-    ("wc_setup_ps", slack("WC", "setup")),
-    ("wc_hold_ps", slack("WC", "hold")),
-    ("bc_setup_ps", slack("BC", "setup")),
-    ("bc_hold_ps", slack("BC", "hold")),
-    ("drc", drc),
+    ("wc_setup_ps", shown(slack("WC", "setup"))),
+    ("wc_hold_ps", shown(slack("WC", "hold"))),
+    ("bc_setup_ps", shown(slack("BC", "setup"))),
+    ("bc_hold_ps", shown(slack("BC", "hold"))),
+    ("drc", "?" if drc is None else str(drc)),
     ("minutes", f"{seconds / 60:.0f}"),
     ("peak_gib", f"{peak_kb / 1024 / 1024:.1f}"),
 ]
 print("\t".join(name for name, _ in columns))
 print("\t".join(value for _, value in columns))
+
+# -----------------------------------------------------------------------------
+# Sign-off
+# -----------------------------------------------------------------------------
+
+# A slack printed as -0.0 is below zero, so the sign decides.
+failures = []
+for corner in ("WC", "BC"):
+    for kind in ("setup", "hold"):
+        value = slack(corner, kind)
+        if value is None:
+            failures.append(f"no {corner} {kind} slack")
+        elif math.copysign(1.0, value) < 0:
+            failures.append(f"{corner} {kind} slack {value:+.1f} ps")
+if drc is None:
+    failures.append("no router violation count")
+elif drc > 0:
+    failures.append(f"{drc} router violations")
+if nets is None:
+    failures.append("no routed net count")
+elif int(nets.group(1)) < int(nets.group(2)) or int(nets.group(2)) == 0:
+    failures.append(f"nets routed {nets.group(1)} of {nets.group(2)}")
+
+for failure in failures:
+    print(f"pnr: {args.block} fails: {failure}", file=sys.stderr)
+sys.exit(1 if failures else 0)

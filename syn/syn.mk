@@ -25,7 +25,7 @@ pnr:
 	$(call PNR_FLOW,$(BLOCK)) route
 	set -o pipefail; $(call PNR_REPORT,$(BLOCK)) REPORT_STAGE=5_route RUN_LOG_NAME_STEM=report_route \
 	  | grep '^report:' | tee $(SYN_DIR)/pnr/$(BLOCK)/route.txt
-	$(PYTHON) syn/pnr_row.py --block $(BLOCK) --instances $(word 3,$(call PNR_ROW,$(BLOCK))) \
+	set -o pipefail; $(PYTHON) syn/pnr_row.py --block $(BLOCK) --instances $(word 3,$(call PNR_ROW,$(BLOCK))) \
 	  --report $(SYN_DIR)/pnr/$(BLOCK)/route.txt \
 	  --logs $(SYN_DIR)/pnr/$(BLOCK)/logs/asap7/$(BLOCK)/base | tee $(SYN_DIR)/pnr/$(BLOCK)/row.txt
 
