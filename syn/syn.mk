@@ -160,7 +160,9 @@ faultsim: $(LANE_NET)
 # figures. SYN_JOBS runs go side by side, each with its own log. A run that
 # passes the memory or time cap fails, and the others still run. The time
 # cap is wall time, and on a busy machine the elaboration of vz_top alone
-# has taken 50 minutes for 6 minutes of processor time.
+# has taken 50 minutes for 6 minutes of processor time. The table is
+# printed even when a run has failed, with ? for its missing figures, and
+# make synth fails after it.
 SYN_UNITS   = $(shell awk '!/^\#/ && NF && $$3 != "-" { print $$1 }' syn/units.tsv)
 SYN_BLOCKS  = $(shell awk '!/^\#/ && NF && $$3 == "-" { print $$2 "=" $$1 }' syn/units.tsv)
 SYN_JOBS   ?= 3
@@ -180,11 +182,13 @@ synth:
 	printf '%s\n' $(foreach b,$(SYN_BLOCKS),$(lastword $(subst =, ,$(b)))) | $(SYN_RUN); \
 	printf '%s\n' $(SYN_UNITS) | $(SYN_RUN); \
 	echo "synth: $$(( $$(date +%s) - start )) s, $(SYN_JOBS) runs at a time" | tee $(SYN_DIR)/time.txt; \
-	test ! -s $(SYN_DIR)/failed.txt || { echo "synth: failed: $$(cat $(SYN_DIR)/failed.txt)"; exit 1; }
-	$(PYTHON) syn/summary.py --units syn/units.tsv --dir $(SYN_DIR) | tee $(SYN_DIR)/summary.txt
+	test ! -s $(SYN_DIR)/failed.txt || echo "synth: failed: $$(cat $(SYN_DIR)/failed.txt)"
+	set -o pipefail; $(PYTHON) syn/summary.py --units syn/units.tsv --dir $(SYN_DIR) | tee $(SYN_DIR)/summary.txt
+	test ! -s $(SYN_DIR)/failed.txt
 
 synth-unit:
 	@mkdir -p $(UNIT_DIR)/models
+	@rm -f $(UNIT_DIR)/sta.txt
 	$(UNIT_FLOW) clean_synth
 	ulimit -v $(SYN_MEM_KB); timeout $(SYN_TIME) $(UNIT_FLOW) $(UNIT_OUT)/1_2_yosys.v
 	$(PYTHON) syn/bbox_lib.py --stub $(UNIT_OUT)/1_1_blackboxes.v --sdc syn/constraint.sdc \
@@ -194,6 +198,7 @@ synth-unit:
 	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
 	  VZ_STA_OUT=$(UNIT_DIR)/sta.txt VZ_MODEL_DIR=$(UNIT_DIR)/models > /dev/null
 	@cat $(UNIT_DIR)/sta.txt
+	$(PYTHON) syn/summary.py --units syn/units.tsv --dir $(SYN_DIR) --unit $(UNIT)
 
 # =============================================================================
 # Generic gate count of one unit by module, for reading
