@@ -123,6 +123,17 @@ The make targets are listed below. None of them is part of ``make ci``.
      - stuck-at fault simulation of the synthesized lane (see the Residue
        Check Fault Simulation datasheet)
 
+``make pnr BLOCK=b`` fails when the worst setup or hold slack at either
+corner is negative, when the detailed router leaves any violation, when
+fewer nets are routed than there are signal nets, or when any of these
+figures is missing from the reports. The table row is written before the
+check, so a failing run keeps its figures. ``make synth-unit UNIT=u`` fails
+on negative setup slack at either corner or on a missing slack, cell count
+or run time, and ``make synth`` prints its table and then fails if any block
+or unit has failed. Hold slack before placement is timed with an ideal
+clock and no clock tree, and hold is repaired at clock tree synthesis, so
+unit synthesis reports it and does not fail on it.
+
 Constraints
 ===========
 
@@ -158,11 +169,9 @@ with the interface models and abstracts of the black boxes. Yosys buffers
 only the logic that it maps, so a net into the pins of many macros or black
 boxes leaves synthesis with a small driver, and such drivers are first
 resized against the library's slew and capacitance limits (``repair_design``).
-No buffer can be inserted before placement, and nets have no wire load. The
-clock is ideal, so the worst hold slack that the timing gives is for reading
-only, because hold is repaired at clock tree synthesis. Resets are not yet
-buffered, so recovery and removal checks are off and data pins only are
-timed.
+No buffer can be inserted before placement, and nets have no wire load.
+Resets are not yet buffered, so recovery and removal checks are off and
+data pins only are timed.
 
 Memories
 ========
