@@ -793,9 +793,10 @@ A fetched descriptor with a good checksum is validated against the rules
 below, in order. Only the header and the step records below STEP_COUNT are
 validated. Rule 9 applies only to a step with HAS_PRODUCER set. The modulo
 length, index and increment checks of rule 12 apply only to a quad in modulo
-mode, and the RC_BITS check only in reverse-carry mode. The extent words of a
-STORE record are ignored. The first failing rule ends validation, and the job retires
-with status INVALID and that rule number, without being admitted.
+mode, and the RC_BITS check only in reverse-carry mode. The extent fields of a
+STORE record (EXTENT_BASE and EXTENT_LEN) are ignored. The first failing rule
+ends validation, and the job retires with status INVALID and that rule
+number, without being admitted.
 
 .. list-table:: Validation rules
    :header-rows: 1
