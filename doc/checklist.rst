@@ -69,18 +69,20 @@ The port and reset items are listed below.
    * - Valid, ready, PREADY and irq_o low during the internal reset
      - Reset
      - every case (testbench check inside reset)
-   * - APB access started in reset completes with wait states
+   * - APB access started in reset completes with wait states, PREADY high
+       in the second cycle after the internal reset ends
      - Reset
-     - reset:mid_traffic
+     - reset:mid_traffic (wait states only, the cycle of PREADY not checked)
    * - Reset clears queues, pointers, job table and VALID bits
      - Reset
      - reset:mid_traffic, regs:reset_values
    * - Responses to requests issued before reset never arrive
      - Reset
      - reset:mid_traffic
-   * - CLEAR_DONE low until the clear sweep ends, no fetch before it
+   * - CLEAR_DONE reads 1 from cycle SpadRows after reset, no fetch before it
      - Reset
-     - regs:reset_values, every case (polls CLEAR_DONE)
+     - regs:reset_values, every case (polls CLEAR_DONE), test-spad (sweep
+       length within two cycles, the exact cycle not checked)
 
 Registers
 =========

@@ -73,9 +73,9 @@ the interconnect. Read data may return in any order across IDs and in order
 within one ID, as AXI4 requires. BREADY and RREADY are low during reset and
 in the first cycle after the internal reset ends, because they are
 registered. From the next cycle on, BREADY is high at all times, and
-RREADY of a port is high except while that port's skid buffer
-of read beats is full, which lasts only as long as another client holds the
-scratchpad write banks.
+RREADY of a port is high except while that port's skid buffer of read beats
+is full, which lasts only as long as another client holds the scratchpad
+write banks. No bound in cycles is given for that time.
 
 A port issues an ID on AR again only after the last R beat of the burst that
 last used it, and on AW only after the B of that burst, so each port has at
@@ -101,7 +101,8 @@ synchronizer, so the internal reset ends on the second rising edge of
 ``clk_i`` after ``rst_ni`` rises. While the internal reset is asserted every
 AXI valid and ready output is low, PREADY is low and ``irq_o`` is low, so no
 port accepts a transfer. An APB access that starts while the internal reset
-is asserted completes normally, with wait states, once it ends.
+is asserted completes normally, with wait states, once it ends, and its
+PREADY is high in the second cycle after the internal reset ends.
 
 Reset clears all control state: every register takes its reset value, queues
 are disabled, ring pointers are zero, the job table, trackers, counters and
@@ -110,8 +111,9 @@ the reset, so responses to requests issued before reset never arrive and
 must not be presented. Reset leaves RAM contents (modulus table, seed table,
 scratchpad) to software and to the clear sweep. After reset the scratchpad
 writes every word with zero data and valid check bits, which takes
-``SpadRows`` cycles (32,768 at full size), and STATUS.CLEAR_DONE rises when
-it has finished. Descriptors are fetched and jobs admitted only after
+``SpadRows`` cycles (32,768 at full size). STATUS.CLEAR_DONE reads 1 from
+cycle ``SpadRows`` on, counting the first cycle after the internal reset
+ends as cycle 0. Descriptors are fetched and jobs admitted only after
 CLEAR_DONE. The modulus table VALID bits reset to zero.
 
 Register map
