@@ -543,7 +543,8 @@ admission, retirement and abort are listed below.
    * - QUEUE_FAILED sampled when the predecessors have retired
      - Admission and regions, Ordering
      - queues:failed_clear_early, queues:dependency_chain
-   * - A queue holding entries leaves one for every queue holding none
+   * - A queue holding entries leaves one for every queue holding none,
+       enabled or not, so one queue alone takes at most 17
      - Admission and regions
      - test-cmd
    * - Admission frozen for others after STARVE_LIMIT

@@ -796,9 +796,10 @@ below, in order. Only the header and the step records below STEP_COUNT are
 validated. Rule 9 applies only to a step with HAS_PRODUCER set. The modulo
 length, index and increment checks of rule 12 apply only to a quad in modulo
 mode, and the RC_BITS check only in reverse-carry mode. The extent fields of a
-STORE record (EXTENT_BASE and EXTENT_LEN) are ignored. The first failing rule
-ends validation, and the job retires with status INVALID and that rule
-number, without being admitted.
+STORE record (EXTENT_BASE and EXTENT_LEN) are ignored. SLOT_TMP2 of an NTT
+step that does not need it (section `NTT convention`_) is ignored by every
+rule. The first failing rule ends validation, and the job retires with status
+INVALID and that rule number, without being admitted.
 
 .. list-table:: Validation rules
    :header-rows: 1
@@ -838,7 +839,8 @@ number, without being admitted.
        RC_BITS 0
    * - 13
      - a LOAD or STORE MEM_BASE is not 1 KiB aligned, or a reserved field of
-       a step record, or a field that its opcode does not use, is not zero
+       a step record, or a field that its opcode does not use other than
+       TERMS and SRC_COUNT, which rules 16 and 19 check, is not zero
    * - 14
      - a LOAD extent overlaps the write window
    * - 15
@@ -872,10 +874,12 @@ A descriptor checksum mismatch or an error response on its fetch is taken as
 transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
 after which the queue stops (Q_STATUS.STOPPED, stop cause DESC_CHECKSUM or
 DESC_READ, taken from the last fetch), a fault record without a job is
-pushed with the descriptor ring index as DETAIL, and the descriptor is neither admitted nor retired. A fetch
-with both a read error and a checksum mismatch counts as DESC_READ. Other
-queues go on. Writing CLEAR_STOP fetches it again with a fresh refetch
-budget, and likewise rewrites a failed completion record.
+pushed with the descriptor ring index as DETAIL, and the descriptor is
+neither admitted nor retired. A fetch with both a read error and a checksum
+mismatch counts as DESC_READ. Later descriptors of the queue may be fetched
+while a failed one is fetched again. Other queues go on. Writing CLEAR_STOP
+fetches it again with a fresh refetch budget, and likewise rewrites a failed
+completion record.
 
 Admission and regions
 ---------------------
@@ -885,7 +889,8 @@ enabled, not stopped queue with one pending (fetch pointer differs from
 DR_TAIL), in round-robin order over the queues, with up to four fetches in
 flight. A fetch takes one of 32 job-table entries when it is issued. A queue
 that already holds an entry takes another only while the free entries
-outnumber the queues holding none.
+outnumber the queues holding none. Every one of the 16 queues counts, enabled
+or not, so one queue alone takes at most 17 entries.
 
 A valid job is admitted when a region fits. A region is a contiguous run of
 16 KiB pages (REGION_SLOTS*N/4096 pages), allocated first fit. A job with
@@ -898,9 +903,11 @@ no unretired predecessor.
 
 Each queue admits its jobs in ring order, so a job that waits for a region or
 for its predecessors holds back every later job of its queue, while the other
-queues go on. Between queues the order of admission is not fixed. Once a job
-that does not fit has waited STARVE_LIMIT cycles, no other job is admitted
-until it fits.
+queues go on. A queue stopped on a descriptor (section `Validation`_) keeps
+the entries it holds and admits none of them until CLEAR_STOP, and then runs
+them in ring order. Between queues the order of admission is not fixed. Once
+a job that does not fit has waited STARVE_LIMIT cycles, no other job is
+admitted until it fits.
 
 Steps and progress
 ------------------
