@@ -1620,8 +1620,10 @@ block errors belongs to one attempt of one job.
 WATCHDOG and DRAIN_TIMEOUT are reported by the integrity unit (UNIT 9) with
 STEP and LIMB zero. Queue errors are reported by the command processor
 (UNIT 1) in a record without a job, with STEP, LIMB, ATTEMPTS and JOB_TAG
-zero and the ring index of the failing descriptor (DESC_CHECKSUM, DESC_READ)
-or completion record (CPL_WRITE) in both RING_INDEX and DETAIL. The DETAIL of
+zero and, in both RING_INDEX and DETAIL, the ring index of the failing
+descriptor (DESC_CHECKSUM, DESC_READ) or the RING_INDEX of the failing
+completion record (CPL_WRITE), which is its job's descriptor ring index and
+not the record's index in the completion ring. The DETAIL of
 every event is a 64-bit value whose bits not named in its layout are zero.
 The layouts of load and store events are given in section Errors of Internal
 interfaces, those of scratchpad scrub, vector, automorphism and basis
@@ -1679,7 +1681,10 @@ Abort, fence and retry
 
 On the first uncorrected error of a job attempt the job is aborted. Within 64
 cycles of the error no unit starts new work for it, no new AR or AW of the
-job is presented, and every W beat of the job carries WSTRB zero. An AR, an
+job is presented, and every W beat of the job carries WSTRB zero. LOAD_RANGE,
+TRAILER and LOAD_CHECKSUM exist only once the limb has been checked, so for
+these causes the 64 cycles count from the R handshake of the limb's last
+beat, its trailer included, for key limbs and constant blocks alike. An AR, an
 AW and a W beat per port that were already presented when the abort came may
 still complete, as AXI requires; the read data is discarded and the rest of
 that AW's burst goes out with WSTRB zero. An aborted job never writes outside
@@ -1714,9 +1719,11 @@ jobs and queues are not stalled by any of this.
 The watchdog counts the cycles in which a step of the job is running without
 the job finishing a limb, restarting at every limb finished. A step is running
 from its start until its last limb finishes, except while it waits for its
-producer's next limb, so time spent queued behind other jobs does not count. A
+producer's next limb, so time spent queued behind other jobs does not count.
+A wait for a limb past the producer's last limb counts, so a job with a step
+limb-synced on a producer of fewer limbs ends FAULT with cause WATCHDOG. A
 cycle in which a transfer beat of the job waits for the scratchpad does not
-count either, as long as the wait stays within the scratchpad's bound (section
+count, as long as the wait stays within the scratchpad's bound (section
 `Job state`_). A beat presented and refused lost that cycle to another
 tenant's compute request or to another job's beat, and a beat held in the
 engine's buffers waits behind other jobs' beats. A beat that waits past the
@@ -2239,10 +2246,12 @@ of the other units' events is listed in section `Detected errors`_.
      - address of the read beat with the error response
    * - 2 load
      - LOAD_EXTENT
-     - address of the burst
+     - address of the burst, given in full, so a burst at or past 2^48
+       reports bit 48 and above
    * - 2 load, 3 store
      - REGION
-     - region word address of the granule
+     - region word address of the granule, given in full as
+       (REG_BASE + index) * 256 without truncation
    * - 2 load
      - LOAD_CHECKSUM
      - computed checksum in bits 63:32, trailer CHECKSUM in bits 31:0
