@@ -1153,7 +1153,7 @@ is written as zero.
    * - 144 to 239
      - the three tables above built from g instead of h
    * - 240 to 244
-     - N^-1 mod q for L = 12 to 16
+     - N^-1 mod q for L = 12 to 16, not read by the NTT unit
    * - 245 to 255
      - zero
 
