@@ -177,7 +177,9 @@ address selects and multiplexes the read data by the registered row. The
 1R1W wrapper uses the fakeregfile macros (1R1W, 32x46, 64x64 and 128x64,
 write mask tied high) and the single-port wrapper the fakeram7 macros (no
 write mask). Both assume that a macro holds its read data while it is not
-read, as the behavioural models do. ``make test-common`` checks both tiled
+read, as the behavioural models do. In a write cycle the single-port wrapper
+returns the old word of the written address, whether it is built from
+flip-flops or from macros. ``make test-common`` checks both tiled
 wrappers against the behavioural ones, with the macro models of
 ``dv/macros/``.
 
