@@ -69,18 +69,20 @@ The port and reset items are listed below.
    * - Valid, ready, PREADY and irq_o low during the internal reset
      - Reset
      - every case (testbench check inside reset)
-   * - APB access started in reset completes with wait states
+   * - APB access started in reset completes with wait states, PREADY high
+       in the second cycle after the internal reset ends
      - Reset
-     - reset:mid_traffic
+     - reset:mid_traffic (wait states only, the cycle of PREADY not checked)
    * - Reset clears queues, pointers, job table and VALID bits
      - Reset
      - reset:mid_traffic, regs:reset_values
    * - Responses to requests issued before reset never arrive
      - Reset
      - reset:mid_traffic
-   * - CLEAR_DONE low until the clear sweep ends, no fetch before it
+   * - CLEAR_DONE reads 1 from cycle SpadRows after reset, no fetch before it
      - Reset
-     - regs:reset_values, every case (polls CLEAR_DONE)
+     - regs:reset_values, every case (polls CLEAR_DONE), test-spad (sweep
+       length within two cycles, the exact cycle not checked)
 
 Registers
 =========
@@ -541,7 +543,8 @@ admission, retirement and abort are listed below.
    * - QUEUE_FAILED sampled when the predecessors have retired
      - Admission and regions, Ordering
      - queues:failed_clear_early, queues:dependency_chain
-   * - A queue holding entries leaves one for every queue holding none
+   * - A queue holding entries leaves one for every queue holding none,
+       enabled or not, so one queue alone takes at most 17
      - Admission and regions
      - test-cmd
    * - Admission frozen for others after STARVE_LIMIT

@@ -73,9 +73,9 @@ the interconnect. Read data may return in any order across IDs and in order
 within one ID, as AXI4 requires. BREADY and RREADY are low during reset and
 in the first cycle after the internal reset ends, because they are
 registered. From the next cycle on, BREADY is high at all times, and
-RREADY of a port is high except while that port's skid buffer
-of read beats is full, which lasts only as long as another client holds the
-scratchpad write banks.
+RREADY of a port is high except while that port's skid buffer of read beats
+is full, which lasts only as long as another client holds the scratchpad
+write banks. No bound in cycles is given for that time.
 
 A port issues an ID on AR again only after the last R beat of the burst that
 last used it, and on AW only after the B of that burst, so each port has at
@@ -101,7 +101,8 @@ synchronizer, so the internal reset ends on the second rising edge of
 ``clk_i`` after ``rst_ni`` rises. While the internal reset is asserted every
 AXI valid and ready output is low, PREADY is low and ``irq_o`` is low, so no
 port accepts a transfer. An APB access that starts while the internal reset
-is asserted completes normally, with wait states, once it ends.
+is asserted completes normally, with wait states, once it ends, and its
+PREADY is high in the second cycle after the internal reset ends.
 
 Reset clears all control state: every register takes its reset value, queues
 are disabled, ring pointers are zero, the job table, trackers, counters and
@@ -110,8 +111,9 @@ the reset, so responses to requests issued before reset never arrive and
 must not be presented. Reset leaves RAM contents (modulus table, seed table,
 scratchpad) to software and to the clear sweep. After reset the scratchpad
 writes every word with zero data and valid check bits, which takes
-``SpadRows`` cycles (32,768 at full size), and STATUS.CLEAR_DONE rises when
-it has finished. Descriptors are fetched and jobs admitted only after
+``SpadRows`` cycles (32,768 at full size). STATUS.CLEAR_DONE reads 1 from
+cycle ``SpadRows`` on, counting the first cycle after the internal reset
+ends as cycle 0. Descriptors are fetched and jobs admitted only after
 CLEAR_DONE. The modulus table VALID bits reset to zero.
 
 Register map
@@ -793,9 +795,11 @@ A fetched descriptor with a good checksum is validated against the rules
 below, in order. Only the header and the step records below STEP_COUNT are
 validated. Rule 9 applies only to a step with HAS_PRODUCER set. The modulo
 length, index and increment checks of rule 12 apply only to a quad in modulo
-mode, and the RC_BITS check only in reverse-carry mode. The extent words of a
-STORE record are ignored. The first failing rule ends validation, and the job retires
-with status INVALID and that rule number, without being admitted.
+mode, and the RC_BITS check only in reverse-carry mode. The extent fields of a
+STORE record (EXTENT_BASE and EXTENT_LEN) are ignored. SLOT_TMP2 of an NTT
+step that does not need it (section `NTT convention`_) is ignored by every
+rule. The first failing rule ends validation, and the job retires with status
+INVALID and that rule number, without being admitted.
 
 .. list-table:: Validation rules
    :header-rows: 1
@@ -835,7 +839,8 @@ with status INVALID and that rule number, without being admitted.
        RC_BITS 0
    * - 13
      - a LOAD or STORE MEM_BASE is not 1 KiB aligned, or a reserved field of
-       a step record, or a field that its opcode does not use, is not zero
+       a step record, or a field that its opcode does not use other than
+       TERMS and SRC_COUNT, which rules 16 and 19 check, is not zero
    * - 14
      - a LOAD extent overlaps the write window
    * - 15
@@ -869,10 +874,12 @@ A descriptor checksum mismatch or an error response on its fetch is taken as
 transient. The descriptor is fetched again, up to RETRY_LIMIT more times,
 after which the queue stops (Q_STATUS.STOPPED, stop cause DESC_CHECKSUM or
 DESC_READ, taken from the last fetch), a fault record without a job is
-pushed with the descriptor ring index as DETAIL, and the descriptor is neither admitted nor retired. A fetch
-with both a read error and a checksum mismatch counts as DESC_READ. Other
-queues go on. Writing CLEAR_STOP fetches it again with a fresh refetch
-budget, and likewise rewrites a failed completion record.
+pushed with the descriptor ring index as DETAIL, and the descriptor is
+neither admitted nor retired. A fetch with both a read error and a checksum
+mismatch counts as DESC_READ. Later descriptors of the queue may be fetched
+while a failed one is fetched again. Other queues go on. Writing CLEAR_STOP
+fetches it again with a fresh refetch budget, and likewise rewrites a failed
+completion record.
 
 Admission and regions
 ---------------------
@@ -882,7 +889,8 @@ enabled, not stopped queue with one pending (fetch pointer differs from
 DR_TAIL), in round-robin order over the queues, with up to four fetches in
 flight. A fetch takes one of 32 job-table entries when it is issued. A queue
 that already holds an entry takes another only while the free entries
-outnumber the queues holding none.
+outnumber the queues holding none. Every one of the 16 queues counts, enabled
+or not, so one queue alone takes at most 17 entries.
 
 A valid job is admitted when a region fits. A region is a contiguous run of
 16 KiB pages (REGION_SLOTS*N/4096 pages), allocated first fit. A job with
@@ -895,9 +903,11 @@ no unretired predecessor.
 
 Each queue admits its jobs in ring order, so a job that waits for a region or
 for its predecessors holds back every later job of its queue, while the other
-queues go on. Between queues the order of admission is not fixed. Once a job
-that does not fit has waited STARVE_LIMIT cycles, no other job is admitted
-until it fits.
+queues go on. A queue stopped on a descriptor (section `Validation`_) keeps
+the entries it holds and admits none of them until CLEAR_STOP, and then runs
+them in ring order. Between queues the order of admission is not fixed. Once
+a job that does not fit has waited STARVE_LIMIT cycles, no other job is
+admitted until it fits.
 
 Steps and progress
 ------------------
@@ -1143,7 +1153,7 @@ is written as zero.
    * - 144 to 239
      - the three tables above built from g instead of h
    * - 240 to 244
-     - N^-1 mod q for L = 12 to 16
+     - N^-1 mod q for L = 12 to 16, not read by the NTT unit
    * - 245 to 255
      - zero
 
@@ -1610,8 +1620,10 @@ block errors belongs to one attempt of one job.
 WATCHDOG and DRAIN_TIMEOUT are reported by the integrity unit (UNIT 9) with
 STEP and LIMB zero. Queue errors are reported by the command processor
 (UNIT 1) in a record without a job, with STEP, LIMB, ATTEMPTS and JOB_TAG
-zero and the ring index of the failing descriptor (DESC_CHECKSUM, DESC_READ)
-or completion record (CPL_WRITE) in both RING_INDEX and DETAIL. The DETAIL of
+zero and, in both RING_INDEX and DETAIL, the ring index of the failing
+descriptor (DESC_CHECKSUM, DESC_READ) or the RING_INDEX of the failing
+completion record (CPL_WRITE), which is its job's descriptor ring index and
+not the record's index in the completion ring. The DETAIL of
 every event is a 64-bit value whose bits not named in its layout are zero.
 The layouts of load and store events are given in section Errors of Internal
 interfaces, those of scratchpad scrub, vector, automorphism and basis
@@ -1669,7 +1681,10 @@ Abort, fence and retry
 
 On the first uncorrected error of a job attempt the job is aborted. Within 64
 cycles of the error no unit starts new work for it, no new AR or AW of the
-job is presented, and every W beat of the job carries WSTRB zero. An AR, an
+job is presented, and every W beat of the job carries WSTRB zero. LOAD_RANGE,
+TRAILER and LOAD_CHECKSUM exist only once the limb has been checked, so for
+these causes the 64 cycles count from the R handshake of the limb's last
+beat, its trailer included, for key limbs and constant blocks alike. An AR, an
 AW and a W beat per port that were already presented when the abort came may
 still complete, as AXI requires; the read data is discarded and the rest of
 that AW's burst goes out with WSTRB zero. An aborted job never writes outside
@@ -1704,9 +1719,11 @@ jobs and queues are not stalled by any of this.
 The watchdog counts the cycles in which a step of the job is running without
 the job finishing a limb, restarting at every limb finished. A step is running
 from its start until its last limb finishes, except while it waits for its
-producer's next limb, so time spent queued behind other jobs does not count. A
+producer's next limb, so time spent queued behind other jobs does not count.
+A wait for a limb past the producer's last limb counts, so a job with a step
+limb-synced on a producer of fewer limbs ends FAULT with cause WATCHDOG. A
 cycle in which a transfer beat of the job waits for the scratchpad does not
-count either, as long as the wait stays within the scratchpad's bound (section
+count, as long as the wait stays within the scratchpad's bound (section
 `Job state`_). A beat presented and refused lost that cycle to another
 tenant's compute request or to another job's beat, and a beat held in the
 engine's buffers waits behind other jobs' beats. A beat that waits past the
@@ -2229,10 +2246,12 @@ of the other units' events is listed in section `Detected errors`_.
      - address of the read beat with the error response
    * - 2 load
      - LOAD_EXTENT
-     - address of the burst
+     - address of the burst, given in full, so a burst at or past 2^48
+       reports bit 48 and above
    * - 2 load, 3 store
      - REGION
-     - region word address of the granule
+     - region word address of the granule, given in full as
+       (REG_BASE + index) * 256 without truncation
    * - 2 load
      - LOAD_CHECKSUM
      - computed checksum in bits 63:32, trailer CHECKSUM in bits 31:0
