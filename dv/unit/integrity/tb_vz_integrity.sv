@@ -437,9 +437,7 @@ module tb_vz_integrity;
       m_job_occ = m_job_occ && !sel_job;
     end
 
-    // record queue, shown one cycle late
-    x_head  = (m_fifo.size() != 0) ? m_fifo[0] : '0;
-    x_count = m_fifo.size();
+    // record queue, shown from the cycle after the edge
     if (pop && (m_fifo.size() != 0)) begin
       void'(m_fifo.pop_front());
     end
@@ -447,6 +445,8 @@ module tb_vz_integrity;
       m_fifo.push_back(sel_rec);
     end
     m_fifo_ready = (m_fifo.size() != LogDepth);
+    x_head       = (m_fifo.size() != 0) ? m_fifo[0] : '0;
+    x_count      = m_fifo.size();
 
     // counters
     ecc_in       = 0;
@@ -1129,6 +1129,145 @@ module tb_vz_integrity;
     end_scenario();
   endtask
 
+  // Records of the edge scenario, in queue order. Each record enters the
+  // queue in the cycle after its event, and FAULT_COUNT and the head must
+  // show every push, pop and drop in the cycle right after its edge.
+  fault_rec_t edge_queue[$];
+
+  function automatic fault_rec_t spad_record(input int detail);
+    fault_rec_t rec;
+    rec        = '0;
+    rec.cause  = 8'd19;
+    rec.unit   = 4'(UnitSpad);
+    rec.detail = 64'(detail);
+    return rec;
+  endfunction
+
+  task automatic expect_queue(input string what);
+    fault_rec_t head;
+    int         size;
+    string      got;
+    string      want;
+    logic       same;
+    size = edge_queue.size();
+    head = (size != 0) ? edge_queue[0] : '0;
+    got  = $sformatf("%0d, %0h", status.fault_count, status.fault_head.detail);
+    want = $sformatf("%0d, %0h", size, head.detail);
+    same = (status.fault_count == 6'(size)) && (status.fault_head == head);
+    expect_true(same, {what, ": count and head ", got, ", expected ", want});
+  endtask
+
+  task automatic scen_queue_edge();
+    int ovf0;
+    int fill;
+    begin_scenario("record queue shown in the cycle after each push and pop");
+    do_reset();
+    ticks(2);
+    edge_queue.delete();
+    expect_queue("empty after reset");
+
+    // single push
+    loose_event(ErrSpad, 19, 0, 32'h100);
+    tick();
+    expect_queue("push cycle shows the old count");
+    tick();
+    edge_queue.push_back(spad_record(32'h100));
+    expect_queue("one push");
+
+    // two more pushes on consecutive edges
+    loose_event(ErrSpad, 19, 0, 32'h101);
+    tick();
+    loose_event(ErrSpad, 19, 0, 32'h102);
+    tick();
+    edge_queue.push_back(spad_record(32'h101));
+    expect_queue("second push");
+    tick();
+    edge_queue.push_back(spad_record(32'h102));
+    expect_queue("third push");
+
+    // pops from three and two records back to back, then from one
+    pop = 1'b1;
+    tick();
+    void'(edge_queue.pop_front());
+    expect_queue("pop with three records");
+    pop = 1'b1;
+    tick();
+    void'(edge_queue.pop_front());
+    expect_queue("pop with two records");
+    tick();
+    expect_queue("no pop");
+    pop = 1'b1;
+    tick();
+    void'(edge_queue.pop_front());
+    expect_queue("pop with one record");
+    pop = 1'b1;
+    tick();
+    expect_queue("pop of the empty queue");
+
+    // push and pop in one cycle with none, one and two records queued
+    loose_event(ErrSpad, 19, 0, 32'h200);
+    tick();
+    pop = 1'b1;
+    tick();
+    edge_queue.push_back(spad_record(32'h200));
+    expect_queue("push and pop with no record");
+    loose_event(ErrSpad, 19, 0, 32'h201);
+    tick();
+    pop = 1'b1;
+    tick();
+    void'(edge_queue.pop_front());
+    edge_queue.push_back(spad_record(32'h201));
+    expect_queue("push and pop with one record");
+    loose_event(ErrSpad, 19, 0, 32'h202);
+    tick();
+    loose_event(ErrSpad, 19, 0, 32'h203);
+    tick();
+    edge_queue.push_back(spad_record(32'h202));
+    expect_queue("push");
+    pop = 1'b1;
+    tick();
+    void'(edge_queue.pop_front());
+    edge_queue.push_back(spad_record(32'h203));
+    expect_queue("push and pop with two records");
+
+    // fill the queue, one push per edge
+    fill = LogDepth - edge_queue.size();
+    for (int i = 0; i <= fill; i++) begin
+      if (i < fill) loose_event(ErrSpad, 19, 0, 32'h300 + i);
+      tick();
+      if (i > 0) begin
+        edge_queue.push_back(spad_record(32'h300 + i - 1));
+        expect_queue($sformatf("push to %0d records", edge_queue.size()));
+      end
+    end
+
+    // drops when full, alone and with a pop
+    ovf0 = int'(status.fault_overflow);
+    loose_event(ErrSpad, 19, 0, 32'h400);
+    tick();
+    tick();
+    expect_queue("drop when full");
+    loose_event(ErrSpad, 19, 0, 32'h401);
+    tick();
+    pop = 1'b1;
+    tick();
+    void'(edge_queue.pop_front());
+    expect_queue("drop with a pop when full");
+    ticks(3);
+    expect_true(int'(status.fault_overflow) == ovf0 + 2, "both drops counted");
+
+    // empty the queue with a pop on every edge
+    while (edge_queue.size() != 0) begin
+      pop = 1'b1;
+      tick();
+      void'(edge_queue.pop_front());
+      expect_queue($sformatf("pop down to %0d records", edge_queue.size()));
+    end
+    ticks(2);
+    expect_queue("empty at the end");
+    end_scenario();
+  endtask
+
   // counters, saturation of the inputs, clears on the same cycle
   task automatic scen_counters();
     begin_scenario("counters and clears");
@@ -1482,6 +1621,7 @@ module tb_vz_integrity;
     if (selected("turn_wait")) scen_turn_wait();
     if (selected("b_withheld")) scen_b_withheld();
     if (selected("overflow")) scen_overflow();
+    if (selected("queue_edge")) scen_queue_edge();
     if (selected("counters")) scen_counters();
     if (selected("parallel")) scen_parallel();
     if (selected("close")) scen_close();
