@@ -102,7 +102,7 @@ module vz_integrity_log
   fault_rec_t                 sel_rec;
   logic                       full;
   logic                       fifo_ready;
-  logic       [   CountW-1:0] fifo_count;
+  logic       [   CountW-1:0] count_q;
   logic                       push;
   logic                       drop;
   logic                       freed;
@@ -126,7 +126,7 @@ module vz_integrity_log
 
   // A record that finds the queue full is dropped even when the head is
   // popped in the same cycle, so a slot is never held by a full queue.
-  assign full      = (fifo_count == FullCount);
+  assign full      = (count_q == FullCount);
   assign push      = sel_valid && !full && fifo_ready;
   assign drop      = sel_valid && full;
   assign freed     = push || drop;
@@ -174,67 +174,78 @@ module vz_integrity_log
   // Record queue
   // ===========================================================================
 
-  // The queue is split into two halves pushed and popped together, so that
-  // neither array exceeds the 4,096-bit limit of the synthesis flow.
-  localparam int unsigned RecW = $bits(fault_rec_t);
-  localparam int unsigned HalfW = RecW / 2;
+  // Records alternate between two FIFOs, so the record behind the head is
+  // always at the other FIFO's output, and neither array exceeds the
+  // 4,096-bit limit of the synthesis flow.
+  localparam int unsigned FifoDepth = Depth / 2;
+  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
 
-  typedef logic [HalfW-1:0] half_t;
+  logic                             pop;
+  logic                             wr_sel_q;
+  logic                             rd_sel_q;
+  logic       [1:0]                 fifo_in_ready;
+  logic       [1:0]                 fifo_out_valid;
+  fault_rec_t [1:0]                 fifo_out;
+  logic       [1:0][FifoCountW-1:0] fifo_count;
 
-  logic                    out_valid;
-  logic                    hi_valid;
-  logic                    hi_ready;
-  logic       [CountW-1:0] hi_count;
-  half_t                   out_lo;
-  half_t                   out_hi;
-  fault_rec_t              out_rec;
+  assign pop        = pop_i && (count_q != '0);
+  assign fifo_ready = fifo_in_ready[wr_sel_q];
 
-  vz_fifo #(
-    .Depth (Depth),
-    .data_t(half_t)
-  ) u_fifo_lo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (sel_valid && !full),
-    .in_ready_o (fifo_ready),
-    .in_data_i  (sel_rec[HalfW-1:0]),
-    .out_valid_o(out_valid),
-    .out_ready_i(pop_i),
-    .out_data_o (out_lo),
-    .count_o    (fifo_count)
-  );
+  for (genvar f = 0; f < 2; f++) begin : g_fifo
+    vz_fifo #(
+      .Depth (FifoDepth),
+      .data_t(fault_rec_t)
+    ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sel_valid && !full && (wr_sel_q == 1'(f))),
+      .in_ready_o (fifo_in_ready[f]),
+      .in_data_i  (sel_rec),
+      .out_valid_o(fifo_out_valid[f]),
+      .out_ready_i(pop && (rd_sel_q == 1'(f))),
+      .out_data_o (fifo_out[f]),
+      .count_o    (fifo_count[f])
+    );
+  end
 
-  vz_fifo #(
-    .Depth (Depth),
-    .data_t(half_t)
-  ) u_fifo_hi (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (sel_valid && !full),
-    .in_ready_o (hi_ready),
-    .in_data_i  (sel_rec[RecW-1:HalfW]),
-    .out_valid_o(hi_valid),
-    .out_ready_i(pop_i),
-    .out_data_o (out_hi),
-    .count_o    (hi_count)
-  );
+  // ===========================================================================
+  // Head and count after the edge
+  // ===========================================================================
 
-  assign out_rec = {out_hi, out_lo};
-
-  // head and count are registered for the register read path, so they
-  // follow the queue by one cycle
+  // The read path takes head and count from flops, so they are loaded with
+  // the queue's state after this edge. The pop arrives late from the APB
+  // request and only selects between two values built from earlier signals.
+  logic       [CountW-1:0] count_next;
   fault_rec_t              head_q;
-  logic       [CountW-1:0] count_q;
+  fault_rec_t              head_pushed;
+  fault_rec_t              head_kept;
+  fault_rec_t              head_popped;
+
+  assign head_pushed = push ? sel_rec : '0;
+  assign head_kept   = (count_q != '0) ? head_q : head_pushed;
+  assign head_popped = (count_q > CountW'(1)) ? fifo_out[!rd_sel_q] : head_pushed;
+
+  always_comb begin
+    count_next = count_q;
+    if (push && !pop) begin
+      count_next = count_q + 1'b1;
+    end else if (pop && !push) begin
+      count_next = count_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      count_q <= '0;
+      wr_sel_q <= 1'b0;
+      rd_sel_q <= 1'b0;
+      count_q  <= '0;
+      head_q   <= '0;
     end else begin
-      head_q  <= out_valid ? out_rec : '0;
-      count_q <= fifo_count;
+      wr_sel_q <= wr_sel_q ^ push;
+      rd_sel_q <= rd_sel_q ^ pop;
+      count_q  <= count_next;
+      head_q   <= pop ? head_popped : head_kept;
     end
   end
 
@@ -271,6 +282,10 @@ module vz_integrity_log
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  if ((Depth < 2) || (Depth % 2 != 0)) begin : gen_depth_check
+    $error("vz_integrity_log: Depth must be even and at least 2");
+  end
+
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
@@ -278,13 +293,19 @@ module vz_integrity_log
     job_valid_i |-> !job_occ_q || job_freed);
 
   a_push_not_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> (fifo_count < FullCount));
+    push |-> (count_q < FullCount));
 
   a_drop_only_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
     drop |-> full && !push);
 
-  a_halves_lockstep: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (hi_valid == out_valid) && (hi_ready == fifo_ready) && (hi_count == fifo_count));
+  // the head FIFO holds the same number of records as the other or one more
+  a_fifos_alternate: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fifo_count[rd_sel_q] == fifo_count[!rd_sel_q]) ||
+    (fifo_count[rd_sel_q] == fifo_count[!rd_sel_q] + 1'b1));
+
+  a_state_matches_fifos: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (count_o == CountW'(fifo_count[0]) + CountW'(fifo_count[1])) &&
+    (head_o == (fifo_out_valid[rd_sel_q] ? fifo_out[rd_sel_q] : '0)));
 
   a_head_zero_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (count_q == '0) |-> (head_q == '0));
