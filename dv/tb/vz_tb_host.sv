@@ -50,6 +50,17 @@ module vz_tb_host
   bit         strb_random = 1'b0;
   bit         prot_random = 1'b0;
 
+  // A chained access starts its setup phase at the edge that ends the access
+  // phase before it, as APB allows, instead of after an idle cycle.
+  bit              apb_chain = 1'b0;
+  realtime         apb_end = -1.0;
+
+  // accesses in order: access phase, address and read data
+  bit              log_on = 1'b0;
+  longint unsigned log_cycle[$];
+  logic [15:0]     log_addr[$];
+  logic [31:0]     log_data[$];
+
   // ===========================================================================
   // APB driver
   // ===========================================================================
@@ -64,7 +75,7 @@ module vz_tb_host
     req.pwdata = wdata;
     req.pstrb  = !write ? 4'h0 : strb_random ? 4'($urandom) : write_strb;
     req.pprot  = prot_random ? 3'($urandom) : access_prot;
-    @(cb);
+    if (!apb_chain || $realtime != apb_end) @(cb);
     cb.apb_req_o <= req;
     req.penable = 1'b1;
     @(cb);
@@ -81,7 +92,11 @@ module vz_tb_host
     end
     rdata  = cb.apb_rsp_i.prdata;
     slverr = cb.apb_rsp_i.pslverr;
+    if (log_on) log_data.push_back(rdata);
+
+    // a chained access that follows at once overrides this drive
     cb.apb_req_o <= '0;
+    apb_end = $realtime;
   endtask
 
   task automatic apb_checked(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
@@ -121,8 +136,29 @@ module vz_tb_host
     if (apb_req_o.psel && apb_req_o.penable && apb_rsp_i.pready) begin
       apb_access_cycle = cycle;
       apb_access_addr  = apb_req_o.paddr;
+      if (log_on) begin
+        log_cycle.push_back(cycle);
+        log_addr.push_back(apb_req_o.paddr);
+      end
     end
   end
+
+  function automatic void log_start();
+    log_cycle.delete();
+    log_addr.delete();
+    log_data.delete();
+    log_on = 1'b1;
+  endfunction
+
+  // the access phase of the last access is logged at the edge that ends it
+  task automatic log_stop();
+    @(cb);
+    log_on = 1'b0;
+    if (log_cycle.size() != log_data.size()) begin
+      fail($sformatf("APB log holds %0d access phases and %0d data words", log_cycle.size(),
+                     log_data.size()));
+    end
+  endtask
 
   // ===========================================================================
   // Register accesses timed on an event
@@ -204,6 +240,93 @@ module vz_tb_host
     if (seen[16] != valid || (write_cycle != 0 && seen[12:0] != cfg[12:0])) begin
       fail($sformatf("MOD_CFG %0d reads %h, expected %h with VALID %0d", index, seen, cfg, valid));
     end
+  endtask
+
+  // Accesses issued between chain_start and chain_end run back to back. The
+  // accesses of the chain are listed with their setup phases, and a gap
+  // between them fails the case, because the checks of the chain rely on the
+  // placement.
+  function automatic void chain_start();
+    apb_chain = 1'b1;
+    log_start();
+  endfunction
+
+  task automatic chain_end();
+    apb_chain = 1'b0;
+    log_stop();
+    foreach (log_cycle[i]) begin
+      $display("[%0d] CHAIN access %0d to %h, setup phase in cycle %0d, read data %h", cycle, i,
+               log_addr[i], log_cycle[i] - 1, log_data[i]);
+      if (i > 0 && log_cycle[i] != log_cycle[i-1] + 2) begin
+        fail($sformatf("chained access to %h in cycle %0d, %0d cycles after the access before it",
+                       log_addr[i], log_cycle[i], log_cycle[i] - log_cycle[i-1]));
+      end
+    end
+    if (log_cycle.size() == 0) fail("chain without an access");
+  endtask
+
+  // A write, then reads of one register back to back, the first `gap` idle
+  // cycles after the write, until irq_o has risen and three more reads are
+  // done. irq_o rises in the cycle after its IRQ_STATUS bit is first set, so
+  // every read whose setup phase is in or after the cycle before the rise must
+  // return new_value, and every earlier read old_value.
+  localparam int unsigned EdgeTail = 3;
+
+  task automatic irq_edge_rd(logic [15:0] write_addr, logic [31:0] write_data,
+                             logic [15:0] addr, logic [31:0] old_value, logic [31:0] new_value,
+                             int unsigned gap, longint unsigned limit);
+    longint unsigned rise = irq_rise_cycle;
+    longint unsigned start = cycle;
+    longint unsigned set_cycle;
+    longint unsigned setup;
+    logic [31:0]     data;
+    logic [31:0]     expected;
+    int unsigned     tail = 0;
+    bit              met = 1'b0;
+    if (cb.irq_i) fail("irq_o high before the write that starts the reads");
+    log_start();
+    reg_write(write_addr, write_data);
+    apb_chain = gap == 0;
+    repeat (gap > 1 ? gap - 1 : 0) @(cb);
+    while (tail < EdgeTail) begin
+      reg_read(addr, data);
+      apb_chain = 1'b1;
+      if (irq_rise_cycle != rise) tail++;
+      if (cycle > start + limit) break;
+    end
+    apb_chain = 1'b0;
+    log_stop();
+    if (irq_rise_cycle == rise) begin
+      fail($sformatf("irq_o did not rise within %0d cycles of the write to %h", limit, write_addr));
+      return;
+    end
+
+    set_cycle = irq_rise_cycle - 1;
+    $display("[%0d] EDGE write to %h with access phase in cycle %0d, IRQ_STATUS bit set from cycle %0d (%0d cycles later), irq_o rose in cycle %0d",
+             cycle, write_addr, log_cycle[0], set_cycle, set_cycle - log_cycle[0], irq_rise_cycle);
+    for (int i = 1; i < log_cycle.size(); i++) begin
+      setup = log_cycle[i] - 1;
+      if (log_cycle[i] != log_cycle[i-1] + 2 + (i == 1 ? longint'(gap) : 0)) begin
+        fail($sformatf("read %0d of %h in cycle %0d is not back to back with the access before it",
+                       i, addr, log_cycle[i]));
+      end
+      expected = setup >= set_cycle ? new_value : old_value;
+      if (setup + 6 >= set_cycle && setup <= set_cycle + 6) begin
+        $display("[%0d] EDGE read of %h with setup phase in cycle %0d returned %h, expected %h",
+                 cycle, addr, setup, log_data[i], expected);
+      end
+      if (log_data[i] != expected) begin
+        fail($sformatf("register %h read with setup phase in cycle %0d returned %h, expected %h (IRQ_STATUS bit set from cycle %0d)",
+                       addr, setup, log_data[i], expected, set_cycle));
+      end
+      if (setup == set_cycle) met = 1'b1;
+    end
+    if (log_cycle.size() < 2 || log_cycle[1] - 1 >= set_cycle) begin
+      fail($sformatf("no read of %h before cycle %0d, in which the IRQ_STATUS bit was set", addr,
+                     set_cycle));
+    end
+    $display("[%0d] EDGE %0d reads of %h, %0s with its setup phase in cycle %0d", cycle,
+             log_cycle.size() - 1, addr, met ? "one" : "none", set_cycle);
   endtask
 
   // ===========================================================================
@@ -1402,6 +1525,19 @@ module vz_tb_host
       "seed_meet": begin
         void'($sscanf(line, "%s %h %h %h %h", cmd, a, b, c, d));
         seed_meet(int'(a), b[15:0], int'(c), d[31:0]);
+      end
+      // write address and data, register, value before and after the
+      // interrupt cause, idle cycles before the first read, cycle limit
+      "irq_edge_rd": begin
+        logic [63:0] f;
+        logic [63:0] g;
+        void'($sscanf(line, "%s %h %h %h %h %h %h %h", cmd, a, b, c, d, e, f, g));
+        irq_edge_rd(a[15:0], b[31:0], c[15:0], d[31:0], e[31:0], int'(f), g);
+      end
+      "chain": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        if (a != 0) chain_start();
+        else chain_end();
       end
       "seed_met": begin
         if (seed_met == 0) fail("no MOD_CFG write met a seed-table error in its cycle");
