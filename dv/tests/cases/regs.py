@@ -411,6 +411,60 @@ def meet_seed_program(script, case, out):
     emit.finish(script, case, out)
 
 
+def fault_push_program(gap):
+    """The doorbell is followed by back-to-back reads of FAULT_COUNT, the first
+    `gap` idle cycles after it, so the two variants read in opposite cycles
+    with the same stimulus. FAULT_COUNT must read one from the first cycle in
+    which IRQ_STATUS.FAULT is set, which is the cycle before irq_o rises."""
+
+    def program(script, case, out):
+        emit.setup(script, case)
+        script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_FAULT)
+        script.rd(spec.REG_IRQ_STATUS, 0, 0x3FFFF)
+        script.rd(spec.REG_FAULT_COUNT, 0)
+        queue = case.queues[0]
+        script.add("irq_edge_rd", spec.queue_reg(0, spec.Q_DR_TAIL), queue.tail,
+                   spec.REG_FAULT_COUNT, 0, 1, gap, EDGE_LIMIT)
+        script.rd(spec.REG_IRQ_STATUS, spec.IRQ_FAULT, spec.IRQ_FAULT)
+        emit.finish(script, case, out)
+
+    return program
+
+
+def fault_pop_program(script, case, out):
+    """The jobs are rung one at a time, so their records are pushed in ring
+    order. Every FAULT_POP write is followed at once by reads of FAULT_COUNT
+    and the head record, the first in the next cycle's setup phase. The
+    second pop reads FAULT_REC1 first, because the records differ in their
+    ring index but not in word 0."""
+    emit.setup(script, case)
+    script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_FAULT)
+    for index in range(case.queues[0].tail):
+        script.wr(spec.queue_reg(0, spec.Q_DR_TAIL), index + 1)
+        script.poll(spec.queue_reg(0, spec.Q_CR_TAIL), index + 1, 0xFFFF)
+
+    records = out.faults_kept
+    script.rd(spec.REG_FAULT_COUNT, len(records))
+    for word in range(5):
+        script.rd(FAULT_RECS[word], records[0][0][word], records[0][1][word])
+
+    # REC0 alone is defined as zero when the queue is empty
+    empty = ([0] * 5, [ALL_ONES, 0, 0, 0, 0])
+    for popped in range(1, len(records) + 1):
+        words, mask = records[popped] if popped < len(records) else empty
+        order = (1, 2, 3, 4, 0) if popped == 2 else (0, 1, 2, 3, 4)
+        script.add("chain", 1)
+        script.wr(spec.REG_FAULT_POP, 0)
+        if popped != 2:
+            script.rd(spec.REG_FAULT_COUNT, len(records) - popped)
+        for word in order:
+            script.rd(FAULT_RECS[word], words[word], mask[word])
+        if popped == 2:
+            script.rd(spec.REG_FAULT_COUNT, len(records) - popped)
+        script.add("chain", 0)
+    emit.finish(script, case, out)
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -423,6 +477,8 @@ MEET_MOD = 2
 MEET_SEED_WORD = 19
 SEED_TWO_BITS = (1 << 9) | (1 << 22)
 MEET_TRIALS = 5
+# cycles from the doorbell within which the record of a faulting job must arrive
+EDGE_LIMIT = 20000
 
 
 def ntt_job(queue, src, dst):
@@ -430,6 +486,20 @@ def ntt_job(queue, src, dst):
     load = job.load(src, slot=0)
     forward = job.ntt(1, src.mods[0], 0, 0, 1, producer=load)
     job.store(dst, slot=0, producer=forward)
+    return job
+
+
+def fault_job(case, queue):
+    """A LOAD of one limb and a STORE chained on it. Every read of the sixth
+    data burst of the limb is answered with SLVERR."""
+    src = case.limbs(12, [0])
+    dst = case.out_limbs(12, [0])
+    job = queue.job(log_n=12, region_slots=1, window=Case.window_of(dst))
+    load = job.load(src, slot=0)
+    job.store(dst, slot=0, producer=load)
+    job.check_detail = True
+    burst = src.limb_addr(0) + 5 * spec.BURST_BYTES
+    case.read_error_range(burst, burst + spec.BURST_BYTES, spec.RESP_SLVERR, 0)
     return job
 
 
@@ -591,6 +661,29 @@ def build(variant, seed):
             if index:
                 job.moduli_rewritten = {MEET_MOD}
         case.program = meet_seed_program
+
+    elif variant in ("fault_count_push", "fault_count_push_gap"):
+        # fixed latencies and no backpressure, so that both variants reach the
+        # record in the same cycle after the doorbell
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        case.check_detail = True
+        case.read_latency = (40, 40)
+        case.write_latency = (20, 20)
+        case.backpressure = (0, 0, 0, 0, 0)
+        fault_job(case, case.queue(0, dr_size_log=1, cr_size_log=1))
+        case.program = fault_push_program(0 if variant == "fault_count_push" else 1)
+
+    elif variant == "fault_pop_next":
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        case.check_detail = True
+        case.faults_unread = True
+        case.faults_in_order = True
+        queue = case.queue(0, dr_size_log=2, cr_size_log=2)
+        for _ in range(3):
+            fault_job(case, queue)
+        case.program = fault_pop_program
 
     else:
         raise ValueError("unknown variant %s" % variant)
