@@ -550,13 +550,17 @@ module tb_vz_top;
 
   // The head row of the automorphism output buffer is popped as if its job
   // were dead, so the row is lost without a write and only the sum sees it.
+  // The write request valid is registered a cycle ahead, so it is forced low
+  // beside the drop.
   bit aut_dropping = 1'b0;
   always @(negedge clk) begin
     if (aut_dropping) begin
       release dut.u_aut.u_obuf.head_drop;
+      release dut.u_aut.u_obuf.spad_wr_req_o.valid;
       aut_dropping = 1'b0;
     end else if (aut_drop_rows != 0 && dut.u_aut.u_obuf.head_valid && !dut.u_aut.u_obuf.head_drop) begin
       force dut.u_aut.u_obuf.head_drop = 1'b1;
+      force dut.u_aut.u_obuf.spad_wr_req_o.valid = 1'b0;
       aut_dropping = 1'b1;
       aut_drop_rows--;
     end

@@ -64,27 +64,29 @@ module vz_aut
   logic [ NumCtx-1:0] ctx_live;
   logic [ NumCtx-1:0] ctx_ready;
   logic [ NumCtx-1:0] ctx_dead;
+  logic [ NumCtx-1:0] ctx_dead_next;
   logic [ NumCtx-1:0] ctx_clear;
   logic [ NumCtx-1:0] ctx_free;
   logic [NumJobs-1:0] abort;
 
   vz_aut_ctrl u_ctrl (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .step_cmd_i  (step_cmd_i),
-    .step_valid_i(step_valid_i),
-    .step_ready_o(step_ready_o),
-    .prog_query_o(prog_query_o),
-    .prog_count_i(prog_count_i),
-    .abort_mask_i(abort_mask_i),
-    .abort_o     (abort),
-    .busy_o      (busy_o),
-    .ctx_o       (ctx),
-    .ctx_live_o  (ctx_live),
-    .ctx_ready_o (ctx_ready),
-    .ctx_dead_o  (ctx_dead),
-    .ctx_clear_o (ctx_clear),
-    .ctx_free_i  (ctx_free)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .step_cmd_i     (step_cmd_i),
+    .step_valid_i   (step_valid_i),
+    .step_ready_o   (step_ready_o),
+    .prog_query_o   (prog_query_o),
+    .prog_count_i   (prog_count_i),
+    .abort_mask_i   (abort_mask_i),
+    .abort_o        (abort),
+    .busy_o         (busy_o),
+    .ctx_o          (ctx),
+    .ctx_live_o     (ctx_live),
+    .ctx_ready_o    (ctx_ready),
+    .ctx_dead_o     (ctx_dead),
+    .ctx_dead_next_o(ctx_dead_next),
+    .ctx_clear_o    (ctx_clear),
+    .ctx_free_i     (ctx_free)
   );
 
   // ===========================================================================
@@ -261,21 +263,22 @@ module vz_aut
   end
 
   vz_aut_obuf u_obuf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (word_valid),
-    .push_ctx_i   (tag_d[PushAt].ctx),
-    .push_row_i   (tag_d[PushAt].wr_row),
-    .push_data_i  (push_data),
-    .push_res_i   (push_res),
-    .ctx_dead_i   (ctx_dead),
-    .spad_wr_req_o(spad_wr_req_o),
-    .spad_wr_gnt_i(spad_wr_gnt_i),
-    .pop_o        (wr_pop),
-    .pop_ctx_o    (wr_pop_ctx),
-    .wr_valid_o   (wr_valid),
-    .wr_data_o    (wr_data),
-    .err_o        (wr_err)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .push_valid_i   (word_valid),
+    .push_ctx_i     (tag_d[PushAt].ctx),
+    .push_row_i     (tag_d[PushAt].wr_row),
+    .push_data_i    (push_data),
+    .push_res_i     (push_res),
+    .ctx_dead_i     (ctx_dead),
+    .ctx_dead_next_i(ctx_dead_next),
+    .spad_wr_req_o  (spad_wr_req_o),
+    .spad_wr_gnt_i  (spad_wr_gnt_i),
+    .pop_o          (wr_pop),
+    .pop_ctx_o      (wr_pop_ctx),
+    .wr_valid_o     (wr_valid),
+    .wr_data_o      (wr_data),
+    .err_o          (wr_err)
   );
 
   // ===========================================================================

@@ -33,6 +33,7 @@ module vz_aut_ctrl
   output logic [NumCtx-1:0] ctx_live_o,
   output logic [NumCtx-1:0] ctx_ready_o,
   output logic [NumCtx-1:0] ctx_dead_o,
+  output logic [NumCtx-1:0] ctx_dead_next_o,
   output logic [NumCtx-1:0] ctx_clear_o,
   input  logic [NumCtx-1:0] ctx_free_i
 );
@@ -180,8 +181,7 @@ module vz_aut_ctrl
   assign prep_abort = abort_q[ctx_q[aptr_q].job];
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    assign ctx_o[c]      = ctx_q[c];
-    assign ctx_dead_o[c] = live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job]);
+    assign ctx_o[c] = ctx_q[c];
   end
 
   assign ctx_live_o = live_q;
@@ -248,6 +248,22 @@ module vz_aut_ctrl
     end
   end
 
+  // context flags, next state
+  logic [NumCtx-1:0] live_d;
+  logic [NumCtx-1:0] skip_d;
+
+  always_comb begin
+    live_d = live_q & ~ctx_free_i;
+    skip_d = skip_q;
+    if (alloc) begin
+      live_d[aptr_q] = 1'b1;
+      skip_d[aptr_q] = 1'b0;
+    end
+    if (limb_done && prep_abort) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_q      <= PrepIdle;
@@ -259,13 +275,12 @@ module vz_aut_ctrl
     end else begin
       ctx_ready_o <= '0;
       ctx_clear_o <= '0;
-      live_q      <= live_q & ~ctx_free_i;
+      live_q      <= live_d;
+      skip_q      <= skip_d;
 
       unique case (prep_q)
         PrepIdle: begin
           if (alloc) begin
-            live_q[aptr_q]      <= 1'b1;
-            skip_q[aptr_q]      <= 1'b0;
             ctx_clear_o[aptr_q] <= 1'b1;
             prep_q              <= PrepSetup;
           end
@@ -286,9 +301,6 @@ module vz_aut_ctrl
         prep_q              <= PrepIdle;
         aptr_q              <= ~aptr_q;
         ctx_ready_o[aptr_q] <= 1'b1;
-        if (prep_abort) begin
-          skip_q[aptr_q] <= 1'b1;
-        end
       end
     end
   end
@@ -328,6 +340,33 @@ module vz_aut_ctrl
   end
 
   assign prog_query_o = '{job: ctx_q[aptr_q].job, step: cur_q.producer};
+
+  // ===========================================================================
+  // Dropped limbs
+  // ===========================================================================
+
+  // The dead flags are registered from their next state, which also goes to
+  // the result buffer, so that its write request valid is a register too.
+  logic [NumCtx-1:0] dead_d;
+  logic [NumCtx-1:0] dead_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead
+    logic [JobW-1:0] job_d;
+
+    assign job_d     = (alloc && (aptr_q == CtxW'(c))) ? cur_q.job : ctx_q[c].job;
+    assign dead_d[c] = live_d[c] && (skip_d[c] || abort_mask_i[job_d]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_d;
+    end
+  end
+
+  assign ctx_dead_o      = dead_q;
+  assign ctx_dead_next_o = dead_d;
 
   // ===========================================================================
   // Busy
@@ -376,6 +415,12 @@ module vz_aut_ctrl
 
   a_free_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ctx_free_i & ~live_q) == '0);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead_check
+    a_dead_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dead_q[c] == (live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job])));
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -20,8 +20,9 @@ module vz_aut_obuf
   input logic [   Lanes-1:0][WordW-1:0] push_data_i,
   input logic [   Lanes-1:0][ ResW-1:0] push_res_i,
 
-  // limbs
+  // limbs, now and at the coming edge
   input logic [NumCtx-1:0] ctx_dead_i,
+  input logic [NumCtx-1:0] ctx_dead_next_i,
 
   // scratchpad write client
   output spad_wr_req_t spad_wr_req_o,
@@ -251,12 +252,30 @@ module vz_aut_obuf
   // Write request
   // ===========================================================================
 
-  assign spad_wr_req_o = '{
-      valid: head_valid && !head_drop,
-      en: '1,
-      row: bank_row,
-      data: head_data
-    };
+  // The valid is registered from the next head and the next dead flags, so
+  // that it reaches the scratchpad arbiter straight from a flop.
+  logic                       req_valid_q;
+  logic                       head_ptr_next;
+  logic [Slots-1:0][CtxW-1:0] slot_ctx_next;
+  logic [ CtxW-1:0]           head_ctx_next;
+
+  assign head_ptr_next = head_ptr_q ^ pop;
+
+  for (genvar s = 0; s < Slots; s++) begin : gen_slot_ctx
+    assign slot_ctx_next[s] = (out_take && (fill_ptr_q == 1'(s))) ? ram_entry.ctx : slot_q[s].ctx;
+  end
+
+  assign head_ctx_next = slot_ctx_next[head_ptr_next];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= slot_valid_next[head_ptr_next] && !ctx_dead_next_i[head_ctx_next];
+    end
+  end
+
+  assign spad_wr_req_o = '{valid: req_valid_q, en: '1, row: bank_row, data: head_data};
 
   assign pop_o = pop;
   assign pop_ctx_o = head.ctx;
@@ -323,6 +342,10 @@ module vz_aut_obuf
   a_head_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !head_valid |-> (slot_valid_q == '0));
+
+  a_valid_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_q == (head_valid && !ctx_dead_i[head.ctx]));
 
   a_gnt_on_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);

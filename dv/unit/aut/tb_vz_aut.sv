@@ -436,9 +436,12 @@ module tb_vz_aut;
       t++;
     end
     check_injected(longint'(dut.u_obuf.head_valid && !dut.u_obuf.head_drop), "lost result row");
+    // the request valid is registered a cycle ahead, so it is forced beside the drop
     force dut.u_obuf.head_drop = 1'b1;
+    force dut.u_obuf.spad_wr_req_o.valid = 1'b0;
     @(negedge clk);
     release dut.u_obuf.head_drop;
+    release dut.u_obuf.spad_wr_req_o.valid;
     wait_event(errs_before);
     fault_retry("a lost result row", 11, CauseAutSum, errs_before);
   endtask
