@@ -65,6 +65,7 @@ module vz_ntt
   logic     [   NumCtx-1:0] ctx_ready;
   logic     [   NumCtx-1:0] ctx_prepped;
   logic     [   NumCtx-1:0] ctx_dead;
+  logic     [   NumCtx-1:0] ctx_dead_next;
   logic     [   NumCtx-1:0] ctx_clear;
   logic     [   NumCtx-1:0] ctx_free;
   logic     [  NumJobs-1:0] abort;
@@ -115,6 +116,7 @@ module vz_ntt
     .ctx_ready_o     (ctx_ready),
     .ctx_prepped_o   (ctx_prepped),
     .ctx_dead_o      (ctx_dead),
+    .ctx_dead_next_o (ctx_dead_next),
     .ctx_clear_o     (ctx_clear),
     .ctx_free_i      (ctx_free),
     .prep_err_o      (prep_err)
@@ -380,18 +382,19 @@ module vz_ntt
   assign push_beat = beat_d[PushAt];
 
   vz_ntt_obuf u_obuf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (out_valid),
-    .push_beat_i  (push_beat),
-    .push_data_i  (out_data),
-    .ctx_i        (ctx),
-    .ctx_dead_i   (ctx_dead),
-    .spad_wr_req_o(spad_wr_req_o),
-    .spad_wr_gnt_i(spad_wr_gnt_i),
-    .pop_o        (wr_pop),
-    .pop_ctx_o    (wr_pop_ctx),
-    .err_o        (wr_err)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .push_valid_i   (out_valid),
+    .push_beat_i    (push_beat),
+    .push_data_i    (out_data),
+    .ctx_i          (ctx),
+    .ctx_dead_i     (ctx_dead),
+    .ctx_dead_next_i(ctx_dead_next),
+    .spad_wr_req_o  (spad_wr_req_o),
+    .spad_wr_gnt_i  (spad_wr_gnt_i),
+    .pop_o          (wr_pop),
+    .pop_ctx_o      (wr_pop_ctx),
+    .err_o          (wr_err)
   );
 
   // ===========================================================================

@@ -53,6 +53,7 @@ module vz_ntt_ctrl
   output logic     [NumCtx-1:0] ctx_ready_o,
   output logic     [NumCtx-1:0] ctx_prepped_o,
   output logic     [NumCtx-1:0] ctx_dead_o,
+  output logic     [NumCtx-1:0] ctx_dead_next_o,
   output logic     [NumCtx-1:0] ctx_clear_o,
   input  logic     [NumCtx-1:0] ctx_free_i,
   output ctx_err_t              prep_err_o
@@ -239,8 +240,7 @@ module vz_ntt_ctrl
   end
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    assign ctx_o[c]      = ctx_q[c];
-    assign ctx_dead_o[c] = live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job]);
+    assign ctx_o[c] = ctx_q[c];
   end
 
   assign ctx_live_o    = live_q;
@@ -269,6 +269,29 @@ module vz_ntt_ctrl
     endcase
   end
 
+  // context flags, next state
+  logic [NumCtx-1:0] live_d;
+  logic [NumCtx-1:0] skip_d;
+
+  always_comb begin
+    live_d = live_q & ~ctx_free_i;
+    skip_d = skip_q;
+    // a double error in a table word drops the limb
+    if (prep_fail) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+    if (alloc) begin
+      live_d[aptr_q] = 1'b1;
+      skip_d[aptr_q] = 1'b0;
+    end
+    if ((prep_q == PrepModulus) && mod_rd_rsp_i.valid && mod_rd_rsp_i.ded) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+    if (limb_done && prep_abort) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_q          <= PrepIdle;
@@ -286,19 +309,13 @@ module vz_ntt_ctrl
       ctx_clear_o        <= '0;
       mod_rd_req_o.valid <= 1'b0;
       seed_inflight_q    <= {seed_inflight_q[0], seed_rd_valid_o};
-      live_q             <= live_q & ~ctx_free_i;
+      live_q             <= live_d;
+      skip_q             <= skip_d;
       prepped_q          <= prepped_q & ~ctx_free_i;
-
-      // a double error in a table word drops the limb
-      if (prep_fail) begin
-        skip_q[aptr_q] <= 1'b1;
-      end
 
       unique case (prep_q)
         PrepIdle: begin
           if (alloc) begin
-            live_q[aptr_q]      <= 1'b1;
-            skip_q[aptr_q]      <= 1'b0;
             ctx_clear_o[aptr_q] <= 1'b1;
             mod_rd_req_o.valid  <= 1'b1;
             mod_rd_req_o.index  <= cur_q.first_mod + ModIdxW'(cur_limb_q);
@@ -311,9 +328,7 @@ module vz_ntt_ctrl
         PrepModulus: begin
           if (mod_rd_rsp_i.valid) begin
             word_q <= '0;
-            if (mod_rd_rsp_i.ded) begin
-              skip_q[aptr_q] <= 1'b1;
-            end else begin
+            if (!mod_rd_rsp_i.ded) begin
               prep_q <= PrepLoad;
             end
           end
@@ -338,9 +353,6 @@ module vz_ntt_ctrl
         aptr_q              <= ~aptr_q;
         prepped_q[aptr_q]   <= 1'b1;
         ctx_ready_o[aptr_q] <= 1'b1;
-        if (prep_abort) begin
-          skip_q[aptr_q] <= 1'b1;
-        end
       end
     end
   end
@@ -351,6 +363,33 @@ module vz_ntt_ctrl
   assign seed_rd_tag_o = word_q;
 
   assign prog_query_o = '{job: ctx_q[aptr_q].job, step: cur_q.producer};
+
+  // ===========================================================================
+  // Dropped limbs
+  // ===========================================================================
+
+  // The dead flags are registered from their next state, which also goes to
+  // the result buffer, so that its write request valid is a register too.
+  logic [NumCtx-1:0] dead_d;
+  logic [NumCtx-1:0] dead_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead
+    logic [JobW-1:0] job_d;
+
+    assign job_d     = (alloc && (aptr_q == CtxW'(c))) ? cur_q.job : ctx_q[c].job;
+    assign dead_d[c] = live_d[c] && (skip_d[c] || abort_mask_i[job_d]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_d;
+    end
+  end
+
+  assign ctx_dead_o = dead_q;
+  assign ctx_dead_next_o = dead_d;
 
   // ===========================================================================
   // Table writes and set-up errors
@@ -436,6 +475,12 @@ module vz_ntt_ctrl
 
   a_limbs_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> (rec.common.limb_count != '0));
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead_check
+    a_dead_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dead_q[c] == (live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job])));
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif
