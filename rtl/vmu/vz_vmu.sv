@@ -68,6 +68,7 @@ module vz_vmu
   logic       [       NumCtx-1:0] ctx_ready;
   logic       [       NumCtx-1:0] ctx_prepped;
   logic       [       NumCtx-1:0] ctx_dead;
+  logic       [       NumCtx-1:0] ctx_dead_next;
   logic       [       NumCtx-1:0] ctx_clear;
   logic       [       NumCtx-1:0] ctx_free;
   logic       [      NumJobs-1:0] abort;
@@ -106,6 +107,7 @@ module vz_vmu
     .ctx_ready_o    (ctx_ready),
     .ctx_prepped_o  (ctx_prepped),
     .ctx_dead_o     (ctx_dead),
+    .ctx_dead_next_o(ctx_dead_next),
     .ctx_clear_o    (ctx_clear),
     .ctx_free_i     (ctx_free),
     .prep_err_o     (prep_err)
@@ -336,18 +338,19 @@ module vz_vmu
   ctx_err_t wr_err;
 
   vz_vmu_obuf u_obuf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (valid_d[SumAt] && tag_d[SumAt].push),
-    .push_tag_i   (tag_d[SumAt]),
-    .push_data_i  (sum),
-    .ctx_i        (ctx),
-    .ctx_dead_i   (ctx_dead),
-    .spad_wr_req_o(spad_wr_req_o),
-    .spad_wr_gnt_i(spad_wr_gnt_i),
-    .pop_o        (wr_pop),
-    .pop_ctx_o    (wr_pop_ctx),
-    .err_o        (wr_err)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .push_valid_i   (valid_d[SumAt] && tag_d[SumAt].push),
+    .push_tag_i     (tag_d[SumAt]),
+    .push_data_i    (sum),
+    .ctx_i          (ctx),
+    .ctx_dead_i     (ctx_dead),
+    .ctx_dead_next_i(ctx_dead_next),
+    .spad_wr_req_o  (spad_wr_req_o),
+    .spad_wr_gnt_i  (spad_wr_gnt_i),
+    .pop_o          (wr_pop),
+    .pop_ctx_o      (wr_pop_ctx),
+    .err_o          (wr_err)
   );
 
   // ===========================================================================

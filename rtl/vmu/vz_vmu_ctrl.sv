@@ -46,6 +46,7 @@ module vz_vmu_ctrl
   output logic     [NumCtx-1:0] ctx_ready_o,
   output logic     [NumCtx-1:0] ctx_prepped_o,
   output logic     [NumCtx-1:0] ctx_dead_o,
+  output logic     [NumCtx-1:0] ctx_dead_next_o,
   output logic     [NumCtx-1:0] ctx_clear_o,
   input  logic     [NumCtx-1:0] ctx_free_i,
   output ctx_err_t              prep_err_o
@@ -283,8 +284,7 @@ module vz_vmu_ctrl
   end
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    assign ctx_o[c]      = ctx_q[c];
-    assign ctx_dead_o[c] = live_q[c] && (skip_q[c] || abort_q[ctx_q[c].owner.job]);
+    assign ctx_o[c] = ctx_q[c];
   end
 
   assign ctx_live_o    = live_q;
@@ -310,6 +310,22 @@ module vz_vmu_ctrl
     endcase
   end
 
+  // context flags, next state
+  logic [NumCtx-1:0] live_d;
+  logic [NumCtx-1:0] skip_d;
+
+  always_comb begin
+    live_d = live_q & ~ctx_free_i;
+    skip_d = skip_q;
+    if (alloc) begin
+      live_d[aptr_q] = 1'b1;
+      skip_d[aptr_q] = 1'b0;
+    end
+    if (mod_fail || (limb_done && prep_abort)) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_q       <= PrepIdle;
@@ -324,14 +340,13 @@ module vz_vmu_ctrl
       ctx_ready_o        <= '0;
       ctx_clear_o        <= '0;
       mod_rd_req_o.valid <= 1'b0;
-      live_q             <= live_q & ~ctx_free_i;
+      live_q             <= live_d;
+      skip_q             <= skip_d;
       prepped_q          <= prepped_q & ~ctx_free_i;
 
       unique case (prep_q)
         PrepIdle: begin
           if (alloc) begin
-            live_q[aptr_q]      <= 1'b1;
-            skip_q[aptr_q]      <= 1'b0;
             ctx_clear_o[aptr_q] <= 1'b1;
             mod_rd_req_o.valid  <= 1'b1;
             mod_rd_req_o.index  <= cur_q.info.first_mod + ModIdxW'(cur_limb_q);
@@ -342,12 +357,8 @@ module vz_vmu_ctrl
           prep_q <= PrepModulus;
         end
         PrepModulus: begin
-          if (mod_rd_rsp_i.valid) begin
-            if (mod_rd_rsp_i.ded) begin
-              skip_q[aptr_q] <= 1'b1;
-            end else begin
-              prep_q <= (ctx_q[aptr_q].op == VMulC) ? PrepConst : PrepWait;
-            end
+          if (mod_rd_rsp_i.valid && !mod_rd_rsp_i.ded) begin
+            prep_q <= (ctx_q[aptr_q].op == VMulC) ? PrepConst : PrepWait;
           end
         end
         PrepConst: begin
@@ -367,9 +378,6 @@ module vz_vmu_ctrl
         aptr_q              <= aptr_q + 1'b1;
         prepped_q[aptr_q]   <= 1'b1;
         ctx_ready_o[aptr_q] <= 1'b1;
-        if (prep_abort) begin
-          skip_q[aptr_q] <= 1'b1;
-        end
       end
     end
   end
@@ -378,6 +386,33 @@ module vz_vmu_ctrl
   assign const_rd_row_o = ConstRowW'(ctx_q[aptr_q].limb >> (ConstWordW - 1));
 
   assign prog_query_o   = '{job: ctx_q[aptr_q].owner.job, step: cur_q.producer};
+
+  // ===========================================================================
+  // Dropped limbs
+  // ===========================================================================
+
+  // The dead flags are registered from their next state, which also goes to
+  // the result buffer, so that its write request valid is a register too.
+  logic [NumCtx-1:0] dead_d;
+  logic [NumCtx-1:0] dead_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead
+    logic [JobW-1:0] job_d;
+
+    assign job_d = (alloc && (aptr_q == CtxW'(c))) ? cur_q.info.owner.job : ctx_q[c].owner.job;
+    assign dead_d[c] = live_d[c] && (skip_d[c] || abort_mask_i[job_d]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_d;
+    end
+  end
+
+  assign ctx_dead_o = dead_q;
+  assign ctx_dead_next_o = dead_d;
 
   // ===========================================================================
   // Set-up errors
@@ -452,6 +487,12 @@ module vz_vmu_ctrl
   a_const_for_mulc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (prep_q == PrepConst) |-> (ctx_q[aptr_q].op == VMulC));
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead_check
+    a_dead_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dead_q[c] == (live_q[c] && (skip_q[c] || abort_q[ctx_q[c].owner.job])));
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -21,9 +21,10 @@ module vz_vmu_obuf
   /* verilator lint_on UNUSEDSIGNAL */
   input rword_t  [Lanes-1:0] push_data_i,
 
-  // limbs
+  // limbs, dead flags now and at the coming edge
   input ctx_t [NumCtx-1:0] ctx_i,
   input logic [NumCtx-1:0] ctx_dead_i,
+  input logic [NumCtx-1:0] ctx_dead_next_i,
 
   // scratchpad write client
   output spad_wr_req_t spad_wr_req_o,
@@ -47,6 +48,7 @@ module vz_vmu_obuf
   localparam int unsigned EntryW = $bits(entry_t);
   localparam int unsigned PtrW = $clog2(OutDepth);
   localparam int unsigned CountW = $clog2(OutDepth + 1);
+  localparam int unsigned Halves = 2;
 
   // ===========================================================================
   // RAM queue
@@ -114,6 +116,9 @@ module vz_vmu_obuf
   logic                  pop;
   logic                  head_free;
   logic                  head_load;
+  logic                  head_full_load;
+  logic                  head_valid_next;
+  logic                  head_part_next;
   entry_t                head_next;
   logic                  skid_load;
   logic                  skid_keep;
@@ -130,6 +135,9 @@ module vz_vmu_obuf
   assign head_free = !head_valid_q || pop;
   assign head_load = head_free && (skid_valid_q || inflight_q);
   assign head_next = skid_valid_q ? skid_q : ram_entry;
+  assign head_full_load = head_next.full || (count_q >= CountW'(BacklogRows));
+  assign head_valid_next = head_free ? head_load : head_valid_q;
+  assign head_part_next = !head_free && (spad_wr_gnt_i || head_part_q);
   assign skid_keep = skid_valid_q && !head_free;
   assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
 
@@ -144,12 +152,8 @@ module vz_vmu_obuf
       head_part_q  <= 1'b0;
     end else begin
       skid_valid_q <= skid_keep || skid_load;
-      if (head_free) begin
-        head_valid_q <= head_load;
-        head_part_q  <= 1'b0;
-      end else if (spad_wr_gnt_i) begin
-        head_part_q <= 1'b1;
-      end
+      head_valid_q <= head_valid_next;
+      head_part_q  <= head_part_next;
     end
   end
 
@@ -163,7 +167,7 @@ module vz_vmu_obuf
   always_ff @(posedge clk_i) begin
     if (head_load) begin
       head_ctx_q      <= head_next.ctx;
-      head_full_q     <= head_next.full || (count_q >= CountW'(BacklogRows));
+      head_full_q     <= head_full_load;
       head_row_q      <= head_next.row;
       head_swap_q     <= head_next.swap;
       head_limb_row_q <= head_next.limb_row;
@@ -177,20 +181,44 @@ module vz_vmu_obuf
   // Write request
   // ===========================================================================
 
-  logic                half_bank;
+  // The valid and the enables of both halves are registered from the next
+  // head, so that they reach the scratchpad arbiter straight from flops. A
+  // half row holds words 64h to 64h+63, which sit in banks 64(h ^ swap[1]) up.
+  logic                req_valid_q;
+  logic [  Halves-1:0] half_en_q;
+  logic                head_full_next;
+  logic                half_bank_next;
+  logic [    CtxW-1:0] head_ctx_next;
+  logic [  Halves-1:0] half_en_next;
   logic [NumBanks-1:0] bank_en;
 
-  // a half row holds words 64h to 64h+63, which sit in banks 64(h ^ swap[1]) up
-  assign half_bank = head_part_q ^ head_swap_q[SwapW-1];
+  assign head_full_next = head_load ? head_full_load : head_full_q;
+  assign half_bank_next = head_part_next ^ (head_load ? head_next.swap[SwapW-1] :
+                                                        head_swap_q[SwapW-1]);
+  assign head_ctx_next = head_load ? head_next.ctx : head_ctx_q;
 
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_en[b] = head_full_q || (1'(b >> HalfBit) == half_bank);
+  for (genvar h = 0; h < Halves; h++) begin : gen_half_en
+    assign half_en_next[h] = head_full_next || (1'(h) == half_bank_next);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= head_valid_next && !ctx_dead_next_i[head_ctx_next];
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    half_en_q <= half_en_next;
+  end
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_bank_en
+    assign bank_en[b] = half_en_q[b>>HalfBit];
+  end
+
   always_comb begin
-    spad_wr_req_o.valid = head_valid_q && !head_drop;
+    spad_wr_req_o.valid = req_valid_q;
     spad_wr_req_o.en    = bank_en;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       spad_wr_req_o.row[b]  = head_row_q;
@@ -264,6 +292,16 @@ module vz_vmu_obuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_req_o.valid |-> ($countones(
       spad_wr_req_o.en
   ) == (head_full_q ? NumBanks : NumBanks / 2)));
+
+  a_valid_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_q == (head_valid_q && !ctx_dead_i[head_ctx_q]));
+
+  for (genvar b = 0; b < NumBanks; b++) begin : gen_en_check
+    a_en_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_en[b] == (head_full_q || (1'(b >> HalfBit) == (head_part_q ^ head_swap_q[SwapW-1]))));
+  end
 
   a_gnt_on_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
