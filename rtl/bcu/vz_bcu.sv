@@ -70,6 +70,7 @@ module vz_bcu
   logic     [   NumCtx-1:0] ctx_ready;
   logic     [   NumCtx-1:0] ctx_prepped;
   logic     [   NumCtx-1:0] ctx_dead;
+  logic     [   NumCtx-1:0] ctx_dead_next;
   logic     [   NumCtx-1:0] ctx_clear;
   logic     [   NumCtx-1:0] ctx_free;
   // the abort mask reaches the datapath through the dead contexts
@@ -104,6 +105,7 @@ module vz_bcu
     .ctx_ready_o      (ctx_ready),
     .ctx_prepped_o    (ctx_prepped),
     .ctx_dead_o       (ctx_dead),
+    .ctx_dead_next_o  (ctx_dead_next),
     .ctx_clear_o      (ctx_clear),
     .ctx_free_i       (ctx_free),
     .prep_err_o       (prep_err)
@@ -329,19 +331,20 @@ module vz_bcu
   assign push_data  = push_scale ? scale_out : acc_out;
 
   vz_bcu_obuf u_obuf (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (push_scale || push_acc),
-    .push_beat_i  (push_beat),
-    .push_data_i  (push_data),
-    .ctx_i        (ctx),
-    .ctx_dead_i   (ctx_dead),
-    .spad_wr_req_o(spad_wr_req_o),
-    .spad_wr_gnt_i(spad_wr_gnt_i),
-    .pop_o        (wr_pop),
-    .pop_ctx_o    (wr_pop_ctx),
-    .scaled_o     (wr_scaled),
-    .err_o        (wr_err)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .push_valid_i   (push_scale || push_acc),
+    .push_beat_i    (push_beat),
+    .push_data_i    (push_data),
+    .ctx_i          (ctx),
+    .ctx_dead_i     (ctx_dead),
+    .ctx_dead_next_i(ctx_dead_next),
+    .spad_wr_req_o  (spad_wr_req_o),
+    .spad_wr_gnt_i  (spad_wr_gnt_i),
+    .pop_o          (wr_pop),
+    .pop_ctx_o      (wr_pop_ctx),
+    .scaled_o       (wr_scaled),
+    .err_o          (wr_err)
   );
 
   // ===========================================================================

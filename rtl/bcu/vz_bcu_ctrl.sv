@@ -47,6 +47,7 @@ module vz_bcu_ctrl
   output logic     [NumCtx-1:0] ctx_ready_o,
   output logic     [NumCtx-1:0] ctx_prepped_o,
   output logic     [NumCtx-1:0] ctx_dead_o,
+  output logic     [NumCtx-1:0] ctx_dead_next_o,
   output logic     [NumCtx-1:0] ctx_clear_o,
   input  logic     [NumCtx-1:0] ctx_free_i,
   output ctx_err_t              prep_err_o
@@ -362,8 +363,7 @@ module vz_bcu_ctrl
   end
 
   for (genvar c = 0; c < NumCtx; c++) begin : gen_ctx
-    assign ctx_o[c]      = ctx_q[c];
-    assign ctx_dead_o[c] = live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job]);
+    assign ctx_o[c] = ctx_q[c];
   end
 
   assign ctx_live_o    = live_q;
@@ -404,6 +404,26 @@ module vz_bcu_ctrl
 
   assign limb_done = (prep_q == PrepDrain) && (fill_inflight_q == '0) && !recip_busy;
 
+  // context flags, next state
+  logic [NumCtx-1:0] live_d;
+  logic [NumCtx-1:0] skip_d;
+
+  always_comb begin
+    live_d = live_q & ~ctx_free_i;
+    skip_d = skip_q;
+    // a double error in a constant or the modulus table drops the limb
+    if (fill_fail || mod_fail) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+    if (alloc) begin
+      live_d[aptr_q] = 1'b1;
+      skip_d[aptr_q] = 1'b0;
+    end
+    if (limb_done && prep_abort) begin
+      skip_d[aptr_q] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_q          <= PrepIdle;
@@ -423,19 +443,13 @@ module vz_bcu_ctrl
       ctx_clear_o        <= '0;
       mod_rd_req_o.valid <= 1'b0;
       fill_inflight_q    <= {fill_inflight_q[0], fill_rd_valid};
-      live_q             <= live_q & ~ctx_free_i;
+      live_q             <= live_d;
+      skip_q             <= skip_d;
       prepped_q          <= prepped_q & ~ctx_free_i;
-
-      // a double error in a constant or the modulus table drops the limb
-      if (fill_fail || mod_fail) begin
-        skip_q[aptr_q] <= 1'b1;
-      end
 
       unique case (prep_q)
         PrepIdle: begin
           if (alloc) begin
-            live_q[aptr_q]      <= 1'b1;
-            skip_q[aptr_q]      <= 1'b0;
             ctx_clear_o[aptr_q] <= 1'b1;
             mod_rd_req_o.valid  <= 1'b1;
             mod_rd_req_o.index  <= (seq_scale_q ? cur_q.src_mod : cur_q.first_mod) +
@@ -492,9 +506,6 @@ module vz_bcu_ctrl
         aptr_q              <= ~aptr_q;
         prepped_q[aptr_q]   <= 1'b1;
         ctx_ready_o[aptr_q] <= 1'b1;
-        if (prep_abort) begin
-          skip_q[aptr_q] <= 1'b1;
-        end
       end
     end
   end
@@ -502,6 +513,33 @@ module vz_bcu_ctrl
   assign fill_rd_valid = (prep_q == PrepFill) && !prep_abort && !skip_q[aptr_q];
   assign fill_rd_addr  = ConstAddrW'(fill_base_q + (ConstAddrW + 1)'(word_q));
   assign fill_rd_word  = word_q;
+
+  // ===========================================================================
+  // Dropped limbs
+  // ===========================================================================
+
+  // The dead flags are registered from their next state, which also goes to
+  // the result buffer, so that its write request valid is a register too.
+  logic [NumCtx-1:0] dead_d;
+  logic [NumCtx-1:0] dead_q;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead
+    logic [JobW-1:0] job_d;
+
+    assign job_d     = (alloc && (aptr_q == CtxW'(c))) ? cur_q.job : ctx_q[c].job;
+    assign dead_d[c] = live_d[c] && (skip_d[c] || abort_mask_i[job_d]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_q <= '0;
+    end else begin
+      dead_q <= dead_d;
+    end
+  end
+
+  assign ctx_dead_o = dead_q;
+  assign ctx_dead_next_o = dead_d;
 
   // ===========================================================================
   // Limb constant writes and set-up errors
@@ -589,6 +627,12 @@ module vz_bcu_ctrl
 
   a_recip_idle_at_alloc :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !recip_busy);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : gen_dead_check
+    a_dead_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dead_q[c] == (live_q[c] && (skip_q[c] || abort_q[ctx_q[c].job])));
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

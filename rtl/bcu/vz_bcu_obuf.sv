@@ -22,9 +22,10 @@ module vz_bcu_obuf
   /* verilator lint_on UNUSEDSIGNAL */
   input rword_t [Lanes-1:0] push_data_i,
 
-  // limbs
+  // limbs, dead flags now and at the coming edge
   input ctx_t [NumCtx-1:0] ctx_i,
   input logic [NumCtx-1:0] ctx_dead_i,
+  input logic [NumCtx-1:0] ctx_dead_next_i,
 
   // scratchpad write client
   output spad_wr_req_t spad_wr_req_o,
@@ -122,6 +123,7 @@ module vz_bcu_obuf
   logic   pop;
   logic   head_free;
   logic   head_load;
+  logic   head_valid_next;
   entry_t head_next;
   logic   skid_load;
   logic   skid_keep;
@@ -130,6 +132,7 @@ module vz_bcu_obuf
   assign pop = head_valid_q && (head_drop || spad_wr_gnt_i);
   assign head_free = !head_valid_q || pop;
   assign head_load = head_free && (skid_valid_q || inflight_q);
+  assign head_valid_next = head_free ? head_load : head_valid_q;
   assign head_next = skid_valid_q ? skid_q : ram_entry;
   assign skid_keep = skid_valid_q && !head_free;
   assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
@@ -144,15 +147,28 @@ module vz_bcu_obuf
       head_valid_q <= 1'b0;
     end else begin
       skid_valid_q <= skid_keep || skid_load;
-      if (head_free) begin
-        head_valid_q <= head_load;
-      end
+      head_valid_q <= head_valid_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (skid_load) begin
       skid_q <= ram_entry;
+    end
+  end
+
+  // The request valid is registered from the next head and the next dead
+  // flags, so that it reaches the scratchpad arbiter straight from a flop.
+  logic            req_valid_q;
+  logic [CtxW-1:0] head_ctx_next;
+
+  assign head_ctx_next = head_load ? head_next.ctx : head_q.ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q <= head_valid_next && !ctx_dead_next_i[head_ctx_next];
     end
   end
 
@@ -195,7 +211,7 @@ module vz_bcu_obuf
     assign bank_data[bank]         = head_q.data[lane].value;
   end
 
-  assign spad_wr_req_o.valid = head_valid_q && !head_drop;
+  assign spad_wr_req_o.valid = req_valid_q;
   assign spad_wr_req_o.data  = bank_data;
 
   assign pop_o     = pop;
@@ -252,6 +268,10 @@ module vz_bcu_obuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_req_o.valid |-> ($countones(
       spad_wr_req_o.en
   ) == Lanes));
+
+  a_valid_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_q == (head_valid_q && !ctx_dead_i[head_q.ctx]));
 
   a_gnt_on_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
