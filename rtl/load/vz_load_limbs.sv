@@ -78,7 +78,8 @@ module vz_load_limbs
   logic   [NumEntries-1:0]                 passed_q;
   logic   [NumEntries-1:0][LimbBeatW-1:0]  rx_cnt_q;
   logic   [NumEntries-1:0][LimbBeatW-1:0]  acc_cnt_q;
-  logic   [NumEntries-1:0][LimbBeatW-1:0]  wr_cnt_q;
+  logic   [NumEntries-1:0][LimbBeatW-1:0]  wr_base_q;
+  logic   [NumEntries-1:0][IncNW:0]        wr_last_q;
   logic   [NumEntries-1:0][AccW-1:0]       acc_q;
   logic   [NumEntries-1:0][1:0][PairW-1:0] inc_q;
   logic   [NumEntries-1:0][IncNW-1:0]      inc_n_q;
@@ -163,6 +164,19 @@ module vz_load_limbs
   end
 
   // ===========================================================================
+  // Scratchpad write counts
+  // ===========================================================================
+
+  // The write grants come from the scratchpad late in the cycle, so the beats
+  // granted in one cycle are held as their number in wr_last_q and added to
+  // wr_base_q in the next. The write count of an entry is the sum of both.
+  logic [NumEntries-1:0][LimbBeatW-1:0] wr_cnt;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_wr_cnt
+    assign wr_cnt[e] = wr_base_q[e] + LimbBeatW'(wr_last_q[e]);
+  end
+
+  // ===========================================================================
   // Entry state
   // ===========================================================================
 
@@ -192,7 +206,8 @@ module vz_load_limbs
       passed_q    <= '0;
       rx_cnt_q    <= '0;
       acc_cnt_q   <= '0;
-      wr_cnt_q    <= '0;
+      wr_base_q   <= '0;
+      wr_last_q   <= '0;
       acc_q       <= '0;
       inc_q       <= '0;
       inc_n_q     <= '0;
@@ -208,12 +223,14 @@ module vz_load_limbs
           passed_q[e]    <= 1'b0;
           rx_cnt_q[e]    <= '0;
           acc_cnt_q[e]   <= '0;
-          wr_cnt_q[e]    <= '0;
+          wr_base_q[e]   <= '0;
+          wr_last_q[e]   <= '0;
           acc_q[e]       <= '0;
         end else begin
           rx_cnt_q[e]  <= rx_cnt_q[e] + LimbBeatW'(rx_n[e]);
           acc_cnt_q[e] <= acc_cnt_q[e] + LimbBeatW'(inc_n_q[e]);
-          wr_cnt_q[e]  <= wr_cnt_q[e] + LimbBeatW'(wr_n[e]);
+          wr_base_q[e] <= wr_cnt[e];
+          wr_last_q[e] <= wr_n[e];
           acc_q[e]     <= acc_q[e] + AccW'(inc_q[e][0]) + AccW'(inc_q[e][1]);
           if (trl_hit[e]) begin
             trl_valid_q[e] <= 1'b1;
@@ -266,7 +283,7 @@ module vz_load_limbs
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_ready
     assign ready_o[e] = open_q[e] && trl_valid_q[e] && !red_busy_q[e] && !passed_q[e] &&
-                        (acc_cnt_q[e] == entry_q[e].beats) && (wr_cnt_q[e] == entry_q[e].beats);
+                        (acc_cnt_q[e] == entry_q[e].beats) && (wr_cnt[e] == entry_q[e].beats);
   end
 
   assign passed_o  = passed_q;
@@ -280,7 +297,7 @@ module vz_load_limbs
   always_comb begin
     quiet_o = '1;
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      if ((rx_cnt_q[e] != acc_cnt_q[e]) || (rx_cnt_q[e] != wr_cnt_q[e]) || red_busy_q[e] ||
+      if ((rx_cnt_q[e] != acc_cnt_q[e]) || (rx_cnt_q[e] != wr_cnt[e]) || red_busy_q[e] ||
           (inc_n_q[e] != '0)) begin
         quiet_o[e>>WinW] = 1'b0;
       end
@@ -334,6 +351,19 @@ module vz_load_limbs
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
+  // write count as one register that adds the grants of its own cycle
+  logic [NumEntries-1:0][LimbBeatW-1:0] wr_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_cnt_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        wr_cnt_q[e] <= open_hit[e] ? '0 : wr_cnt_q[e] + LimbBeatW'(wr_n[e]);
+      end
+    end
+  end
+
   a_ctrl_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({open_valid_i, red_go_i, res_valid_i, free_i, wr_valid_i}));
 
@@ -354,7 +384,10 @@ module vz_load_limbs
       open_q[e] |-> rx_cnt_q[e] <= entry_q[e].beats);
 
     a_wr_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      open_q[e] |-> wr_cnt_q[e] <= rx_cnt_q[e]);
+      open_q[e] |-> wr_cnt[e] <= rx_cnt_q[e]);
+
+    a_wr_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_cnt[e] == wr_cnt_q[e]);
 
     a_trl_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
       trl_hit[e] |-> open_q[e] && !trl_valid_q[e]);
