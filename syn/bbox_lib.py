@@ -13,11 +13,23 @@ to output delay, the worst of its kind:
 * a module given with --macro takes those of a platform macro,
 * any other module (another unit of vz_top) gets the port budget of the
   constraint file, which is what the unit's own run assumed.
+
+The scratchpad grant loop is the exception. In the run of a client, the
+scratchpad wants the valid and enables of that client's requests by the
+request budget and gives its grants at the grant budget. In the run of the
+scratchpad, every client takes its grants by the grant budget.
 """
 
 import argparse
+import ast
 import re
 from pathlib import Path
+
+SPAD = "vz_spad"
+SPAD_REQUESTS = {"rd_req_i": "spad_rd_req_t", "wr_req_i": "spad_wr_req_t",
+                 "xfer_rd_req_i": "spad_rd_req_t", "xfer_wr_req_i": "spad_wr_req_t"}
+SPAD_GRANTS = ("rd_gnt_o", "wr_gnt_o", "xfer_rd_gnt_o", "xfer_wr_gnt_o")
+REQUEST_CONTROL = ("valid", "en")
 
 # ==============================================================================
 # Inputs
@@ -43,13 +55,17 @@ def read_ports(stub):
 
 
 def read_period(sdc):
-    """Clock period and setup uncertainty of the constraint file, in ps."""
+    """Period, setup uncertainty and port, request and grant budgets, in ps."""
     text = Path(sdc).read_text()
     period = float(re.search(r"set\s+clk_period\s+(\S+)", text).group(1))
     uncertainty = float(re.search(r"set_clock_uncertainty\s+-setup\s+(\S+)", text).group(1))
-    budget = float(re.search(r"set\s+in_max\s+\[expr\s+\{\$clk_period\s*\*\s*(\S+)\}\]",
-                             text).group(1))
-    return period, uncertainty, period * budget
+    budgets = []
+    for name in ("in_max", "req_max", "gnt_max"):
+        match = re.search(rf"set\s+{name}\s+\[expr\s+\{{\$clk_period\s*\*\s*(\S+)\}}\]", text)
+        if not match:
+            raise SystemExit(f"bbox_lib: no {name} in {sdc}")
+        budgets.append(period * float(match.group(1)))
+    return period, uncertainty, *budgets
 
 
 def read_figures(path):
@@ -68,6 +84,180 @@ def macro_timing(lib):
     setup = re.search(r"setup_rising.*?values\s*\(\s*\\?\s*\"([\d.]+)", text, re.S)
     delay = re.search(r"cell_rise.*?values\s*\(\s*\\?\s*\"([\d.]+)", text, re.S)
     return float(setup.group(1)) * scale, float(delay.group(1)) * scale
+
+
+# ==============================================================================
+# Scratchpad grant loop
+# ==============================================================================
+
+
+def strip_comments(text):
+    return re.sub(r"//[^\n]*|/\*.*?\*/", "", text, flags=re.S)
+
+
+def read_params(*sources):
+    """Localparam name -> integer value, for those of plain arithmetic."""
+    exprs = {}
+    for source in sources:
+        for name, expr in re.findall(r"localparam\s+(?:int\s+unsigned\s+|int\s+)?(\w+)\s*=\s*([^;]+);",
+                                     strip_comments(Path(source).read_text())):
+            exprs[name] = expr.strip()
+    values = {}
+
+    def value(node):
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return node.value
+        if isinstance(node, ast.Name) and node.id in exprs:
+            if node.id not in values:
+                values[node.id] = value(ast.parse(exprs[node.id], mode="eval").body)
+            return values[node.id]
+        if isinstance(node, ast.BinOp) and isinstance(node.op, (ast.Add, ast.Sub, ast.Mult)):
+            left, right = value(node.left), value(node.right)
+            return {ast.Add: left + right, ast.Sub: left - right,
+                    ast.Mult: left * right}[type(node.op)]
+        raise ValueError
+
+    for name in exprs:
+        try:
+            value(ast.Name(id=name))
+        except (ValueError, SyntaxError, RecursionError):
+            pass
+    return values
+
+
+def width_of(dims, params):
+    width = 1
+    for high, low in re.findall(r"\[([^:\]]+):([^\]]+)\]", dims):
+        try:
+            width *= abs(eval(high, {"__builtins__": {}}, params) -
+                         eval(low, {"__builtins__": {}}, params)) + 1
+        except NameError as error:
+            raise SystemExit(f"bbox_lib: width {dims}: {error}")
+    return width
+
+
+def read_struct(pkg, name, params):
+    """Field -> (high, low) bit of a packed struct, the first field at the top."""
+    match = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*" + name + r"\s*;",
+                      strip_comments(Path(pkg).read_text()))
+    if not match:
+        raise SystemExit(f"bbox_lib: no struct {name} in {pkg}")
+    fields = [(field, width_of(dims, params))
+              for dims, field in re.findall(r"logic\s*((?:\[[^\]]+\]\s*)*)(\w+)\s*;", match.group(1))]
+    layout = {}
+    high = sum(width for _, width in fields) - 1
+    for field, width in fields:
+        layout[field] = (high, high - width + 1)
+        high -= width
+    return layout, sum(width for _, width in fields)
+
+
+def read_connections(top, params):
+    """Instance -> port -> (net, index or None) of the top's instances."""
+    instances = {}
+    text = strip_comments(Path(top).read_text())
+    for match in re.finditer(r"^\s*\w+\s*(?:#\s*\([^;]*?\)\s*)?(u_\w+)\s*\((.*?)\);", text, re.S | re.M):
+        ports = {}
+        for port, net, index in re.findall(r"\.(\w+)\s*\(\s*(\w+)\s*(?:\[\s*(\w+)\s*\])?\s*\)",
+                                           match.group(2)):
+            if index and not index.isdigit() and index not in params:
+                raise SystemExit(f"bbox_lib: index {index} of {match.group(1)}.{port} is unknown")
+            ports[port] = (net, (int(index) if index.isdigit() else params[index]) if index else None)
+        instances[match.group(1)] = ports
+    return instances
+
+
+class GrantLoop:
+    """Setup and delay of the scratchpad loop pins, bit by bit."""
+
+    def __init__(self, top, pkg, kept, request_setup, grant_setup, grant_delay):
+        params = read_params(pkg, top)
+        self.structs = {name: read_struct(pkg, name, params) for name in set(SPAD_REQUESTS.values())}
+        self.instances = read_connections(top, params)
+        self.kept = kept
+        self.request_setup = request_setup
+        self.grant_setup = grant_setup
+        self.grant_delay = grant_delay
+        spad = [name for name, ports in self.instances.items()
+                if set(SPAD_REQUESTS) | set(SPAD_GRANTS) <= set(ports)]
+        if len(spad) != 1:
+            raise SystemExit(f"bbox_lib: no single scratchpad instance in {top}")
+        self.spad = self.instances[spad[0]]
+        for port in list(SPAD_REQUESTS) + list(SPAD_GRANTS):
+            if self.spad[port][1] is not None:
+                raise SystemExit(f"bbox_lib: scratchpad port {port} is not on a whole net")
+
+    def elements(self, instance, port):
+        """Elements of the scratchpad port's net that the instance connects."""
+        net = self.spad[port][0]
+        found = [index for own, index in self.instances.get(instance, {}).values() if own == net]
+        return ["all" if index is None else index for index in found]
+
+    def spad_pins(self, ports):
+        """Per-bit figures of a scratchpad box in the run of the kept instance."""
+        declared = {port: width for _, port, width in ports}
+        for port in declared:
+            if re.search(r"_(req|gnt)_[io]$", port) and port not in SPAD_REQUESTS and port not in SPAD_GRANTS:
+                raise SystemExit(f"bbox_lib: scratchpad port {port} is neither a request nor a grant")
+        figures = {}
+        for port, struct in SPAD_REQUESTS.items():
+            if port not in declared:
+                raise SystemExit(f"bbox_lib: scratchpad box has no port {port}")
+            layout, width = self.structs[struct]
+            if max(declared[port], 1) % width:
+                raise SystemExit(f"bbox_lib: {port} of {declared[port]} bits is not a {struct} array")
+            bits = {}
+            for element in self.elements(self.kept, port):
+                offsets = range(max(declared[port], 1) // width) if element == "all" else [element]
+                for offset in offsets:
+                    if (offset + 1) * width > max(declared[port], 1):
+                        raise SystemExit(f"bbox_lib: element {offset} of {port} is out of range")
+                    for field in REQUEST_CONTROL:
+                        high, low = layout[field]
+                        for bit in range(low, high + 1):
+                            bits[offset * width + bit] = self.request_setup
+            figures[port] = bits
+        for port in SPAD_GRANTS:
+            if port not in declared:
+                raise SystemExit(f"bbox_lib: scratchpad box has no port {port}")
+            bits = {}
+            for element in self.elements(self.kept, port):
+                for bit in range(max(declared[port], 1)) if element == "all" else [element]:
+                    if bit >= max(declared[port], 1):
+                        raise SystemExit(f"bbox_lib: bit {bit} of {port} is out of range")
+                    bits[bit] = self.grant_delay
+            figures[port] = bits
+        return figures
+
+    def client_pins(self, instance, ports):
+        """Per-bit figures of a client box in the run of the scratchpad."""
+        grants = {self.spad[port][0] for port in SPAD_GRANTS}
+        connected = {port for port, (net, _) in self.instances.get(instance, {}).items() if net in grants}
+        figures = {}
+        for _, port, width in ports:
+            if port in connected:
+                figures[port] = {bit: self.grant_setup for bit in range(max(width, 1))}
+            elif re.search(r"gnt", port):
+                raise SystemExit(f"bbox_lib: grant port {instance}.{port} is not on a scratchpad grant")
+        if len(figures) != len(connected):
+            raise SystemExit(f"bbox_lib: {instance} box lacks grant ports {sorted(connected - set(figures))}")
+        return figures
+
+    def pins(self, name, ports, boxes):
+        """Port -> bit -> figure of one box, empty outside the loop."""
+        base, _, instance = name.partition("__")
+
+        # Only the kept client's part of the scratchpad box is budgeted. Another
+        # client's box gives its request at the request budget itself, so a path
+        # between the two boxes would have no slack by construction.
+        if base == SPAD:
+            return self.spad_pins(ports)
+
+        if not any(box.split("__")[0] == SPAD for box in boxes):
+            grants = {self.spad[port][0] for port in SPAD_GRANTS}
+            if any(net in grants for net, _ in self.instances.get(instance, {}).values()):
+                return self.client_pins(instance, ports)
+        return {}
 
 
 # ==============================================================================
@@ -97,6 +287,32 @@ def timing_group(kind, value):
     ]
 
 
+def runs(bits, width, default):
+    """(high, low, figure) runs over a port, from a bit -> figure map."""
+    figures = [bits.get(bit, default) for bit in range(width)]
+    found = []
+    low = 0
+    for bit in range(1, width + 1):
+        if bit == width or figures[bit] != figures[low]:
+            found.append((bit - 1, low, figures[low]))
+            low = bit
+    return found
+
+
+def port_timing(kind, port, width, bits, default):
+    """Timing of one port, per run of equal figures when bits are given."""
+    if not bits:
+        return timing_group(kind, default)
+    found = runs(bits, max(width, 1), default)
+    if len(found) == 1:
+        return timing_group(kind, found[0][2])
+    lines = []
+    for high, low, figure in found:
+        name = f"{port}[{high}]" if high == low else f"{port}[{high}:{low}]"
+        lines += [f"      pin ({name}) {{"] + ["  " + line for line in timing_group(kind, figure)] + ["      }"]
+    return lines
+
+
 def write_library(path, corner, modules, timing_of):
     widths = sorted({w for ports in modules.values() for _, _, w in ports if w > 0})
     lines = [
@@ -124,7 +340,7 @@ def write_library(path, corner, modules, timing_of):
             "  }",
         ]
     for name, ports in sorted(modules.items()):
-        setup, delay = timing_of(name)
+        setup, delay, pins = timing_of(name)
         clocked = any(port == "clk_i" for _, port, _ in ports)
         lines += [f"  cell ({name}) {{", "    area : 0;"]
         for direction, port, width in ports:
@@ -138,9 +354,9 @@ def write_library(path, corner, modules, timing_of):
             if port == "clk_i":
                 lines.append("      clock : true;")
             elif clocked and direction == "input" and port != "rst_ni":
-                lines += timing_group("setup", setup)
+                lines += port_timing("setup", port, width, pins.get(port), setup)
             elif clocked and direction == "output":
-                lines += timing_group("delay", delay)
+                lines += port_timing("delay", port, width, pins.get(port), delay)
             lines.append("    }")
         lines.append("  }")
     lines.append("}")
@@ -186,12 +402,18 @@ def main():
                         help="module=figure file of a block run")
     parser.add_argument("--macro", action="append", default=[],
                         help="module=liberty of the macro it is timed as")
+    parser.add_argument("--top", required=True, help="RTL of vz_top")
+    parser.add_argument("--pkg", required=True, help="RTL of vz_pkg")
+    parser.add_argument("--kept", required=True, help="kept instance of the run, or -")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args()
 
     modules = read_ports(args.stub)
-    period, uncertainty, budget = read_period(args.sdc)
+    period, uncertainty, budget, request, grant = read_period(args.sdc)
+    loop = GrantLoop(args.top, args.pkg, args.kept, request_setup=period - uncertainty - request,
+                     grant_setup=period - uncertainty - grant, grant_delay=grant)
+    pins = {name: loop.pins(name, ports, modules) for name, ports in modules.items()}
     blocks = dict(b.split("=") for b in args.block)
     macros = {m: macro_timing(f) for m, f in (b.split("=") for b in args.macro)}
 
@@ -204,10 +426,10 @@ def main():
                 figures = read_figures(blocks[base])[corner]
                 setup = period - uncertainty - budget - float(figures["input_slack"])
                 delay = period - uncertainty - budget - float(figures["output_slack"])
-                return setup, delay
+                return setup, delay, {}
             if base in macros:
-                return macros[base]
-            return budget, budget
+                return *macros[base], {}
+            return budget, budget, pins[name]
 
         write_library(Path(args.out) / f"blackboxes_{corner}.lib", corner, modules, timing_of)
     write_lef(Path(args.out) / "blackboxes.lef", modules)

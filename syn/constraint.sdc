@@ -17,12 +17,22 @@ set_clock_uncertainty -hold  20 [get_clocks clk_i]
 # Port delays
 # -----------------------------------------------------------------------------
 
-# Every block port is registered on the far side, so a fifth of the period
-# is left for wiring at the slow corner and no margin is given at the fast.
+# A block or unit port is registered on the far side, except those of the
+# scratchpad grant loop below, so a fifth of the period is left for wiring at
+# the slow corner and no margin is given at the fast.
 set in_max        [expr {$clk_period * 0.2}]
 set in_min        0
 set out_max       [expr {$clk_period * 0.2}]
 set out_min       0
+
+# The scratchpad grants a request in its own cycle and the client uses the
+# grant in that cycle, so the loop runs through three units. The valid and
+# enables of a client's request must leave the client by req_max, and the
+# grants must leave the scratchpad by gnt_max, which leaves the rest of the
+# cycle to the client logic that takes the grant. Both apply to interface
+# models only (syn/bbox_lib.py), since no such port is a port of vz_top.
+set req_max       [expr {$clk_period * 0.2}]
+set gnt_max       [expr {$clk_period * 0.648}]
 
 set data_inputs   [all_inputs -no_clocks]
 

@@ -171,6 +171,11 @@ UNIT_OUT    = $(UNIT_DIR)/results/asap7/$(UNIT)/base
 UNIT_FLOW   = $(ORFS) DESIGN_CONFIG=$(abspath syn/unit/config.mk) WORK_HOME=$(UNIT_DIR) \
               VZ_UNIT=$(UNIT) NUM_CORES=2
 BANK_LIB    = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+UNIT_KEPT   = $(word 3,$(shell awk -v u=$(UNIT) '$$1 == u' syn/units.tsv))
+UNIT_MODELS = $(PYTHON) syn/bbox_lib.py --stub $(UNIT_OUT)/1_1_blackboxes.v --sdc syn/constraint.sdc \
+              --top rtl/top/vz_top.sv --pkg rtl/pkg/vz_pkg.sv --kept $(UNIT_KEPT) \
+              $(foreach b,$(SYN_BLOCKS),--block $(subst =,=$(SYN_DIR)/,$(b))/sta.txt) \
+              --macro vz_ram_1r1w=$(BANK_LIB) --out $(UNIT_DIR)/models
 SYN_RUN     = xargs -P $(SYN_JOBS) -I{} sh -c '$(MAKE) --no-print-directory synth-unit UNIT={} \
               > $(SYN_DIR)/{}.log 2>&1 && echo "synth: {} done" || echo {} >> $(SYN_DIR)/failed.txt'
 
@@ -187,9 +192,7 @@ synth-unit:
 	@mkdir -p $(UNIT_DIR)/models
 	$(UNIT_FLOW) clean_synth
 	ulimit -v $(SYN_MEM_KB); timeout $(SYN_TIME) $(UNIT_FLOW) $(UNIT_OUT)/1_2_yosys.v
-	$(PYTHON) syn/bbox_lib.py --stub $(UNIT_OUT)/1_1_blackboxes.v --sdc syn/constraint.sdc \
-	  $(foreach b,$(SYN_BLOCKS),--block $(subst =,=$(SYN_DIR)/,$(b))/sta.txt) \
-	  --macro vz_ram_1r1w=$(BANK_LIB) --out $(UNIT_DIR)/models
+	$(UNIT_MODELS)
 	set -o pipefail; $(UNIT_FLOW) run \
 	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
 	  VZ_STA_OUT=$(UNIT_DIR)/sta.txt VZ_MODEL_DIR=$(UNIT_DIR)/models > /dev/null
