@@ -28,6 +28,11 @@ parameters ``vz_top`` gives it. The other instances of ``vz_top``, every
 instance of a block and the scratchpad banks are black boxes in a unit run,
 so each module is mapped once and a unit run stays below 3 GiB.
 
+A unit run keeps the unit as a module of its own under its RTL name, and the
+unit rows of this datasheet come from such runs. The unit then keeps the
+inputs that ``vz_top`` ties off, which a flat run would optimize away, so
+its timing is slightly pessimistic. A block run is flat.
+
 A black box is timed through an interface model that ``syn/bbox_lib.py``
 writes for each unit run. Every input pin of the model has one setup time
 and every output pin one clock-to-output delay, the worst of the pins of
@@ -68,10 +73,9 @@ The flow settings are listed below.
    * - Front end
      - slang (``SYNTH_HDL_FRONTEND``), ``SYNTH_ARGS = -noabc``, no adder map
    * - Hierarchy
-     - flattened (``SYNTH_HIERARCHICAL = 0``), black boxes set after
-       elaboration by ``syn/blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``);
-       ``VZ_KEEP_HIER = 1`` keeps the unit as a module of its own, for
-       ``make gls-integrity`` only
+     - flattened (``SYNTH_HIERARCHICAL = 0``) apart from the unit of a unit
+       run (``VZ_KEEP_HIER = 1``, the default), black boxes set after
+       elaboration by ``syn/blackbox.tcl`` (``SYNTH_CANONICALIZE_TCL``)
    * - Macros
      - fakeregfile and fakeram7 libraries and abstracts in
        ``ADDITIONAL_LIBS`` and ``ADDITIONAL_LEFS``
@@ -99,6 +103,9 @@ The make targets are listed below. None of them is part of ``make ci``.
    * - ``make synth-unit UNIT=u``
      - one line of ``syn/units.tsv``: Yosys synthesis, interface models,
        netlist repair and timing at both corners
+   * - ``make sta-unit UNIT=u``
+     - the interface models and timing of ``make synth-unit`` again, on its
+       netlist, without Yosys
    * - ``make synth-cells MODULE=m``
      - Yosys generic gate count of one module by submodule, for reading
    * - ``make synth-lane``
@@ -905,10 +912,9 @@ Integrity Unit Netlist Simulation
 
 ``make gls-integrity`` simulates the integrity unit as synthesized by the
 unit flow, in place of its RTL. The flow of ``make synth-unit
-UNIT=integrity`` is run again in its own folder (``build/syn/gls-integrity``)
-with ``VZ_KEEP_HIER=1``, which keeps the kept instance as a module of its own
-under its RTL name (``vz_integrity``) instead of flattening it into
-``vz_top``. The target runs that synthesis when the netlist is missing or
+UNIT=integrity`` is run again in its own folder (``build/syn/gls-integrity``),
+which keeps the kept instance as a module of its own under its RTL name
+(``vz_integrity``). The target runs that synthesis when the netlist is missing or
 older than the RTL, and stops with a message when the netlist has no
 ``vz_integrity`` module. The netlist is never committed.
 

@@ -2,7 +2,8 @@
 # syn.mk : layout, fault simulation and unit-by-unit synthesis
 # =============================================================================
 
-.PHONY: synth-lane pnr pnr-lane gls gls-bfly gls-integrity faultsim synth synth-unit synth-cells
+.PHONY: synth-lane pnr pnr-lane gls gls-bfly gls-integrity faultsim synth synth-unit sta-unit \
+        synth-cells
 
 # The flow is a make of its own, so the caller's flags are not passed down.
 ORFS        = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
@@ -80,8 +81,8 @@ gls-bfly:
 # =============================================================================
 
 # The netlist comes from the unit flow with the unit kept as a module of its
-# own (VZ_KEEP_HIER), in a folder of its own, so the flat run of make synth
-# is left as it is. The top-level testbench reads the unit's timers in its
+# own (VZ_KEEP_HIER), in a folder of its own, so the run of make synth is
+# left as it is. The top-level testbench reads the unit's timers in its
 # transfer trace, which the netlist does not have, so its copy prints zeros
 # there. The netlist takes the Cfg parameter that vz_top passes and ignores
 # it. The reset check runs in Icarus, whose flip-flops start at X.
@@ -192,6 +193,22 @@ synth-unit:
 	@mkdir -p $(UNIT_DIR)/models
 	$(UNIT_FLOW) clean_synth
 	ulimit -v $(SYN_MEM_KB); timeout $(SYN_TIME) $(UNIT_FLOW) $(UNIT_OUT)/1_2_yosys.v
+	$(UNIT_MODELS)
+	set -o pipefail; $(UNIT_FLOW) run \
+	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
+	  VZ_STA_OUT=$(UNIT_DIR)/sta.txt VZ_MODEL_DIR=$(UNIT_DIR)/models > /dev/null
+	@cat $(UNIT_DIR)/sta.txt
+
+# =============================================================================
+# Timing of a synthesized unit again
+# =============================================================================
+
+# The models and timing of make synth-unit on the netlist that it left, so a
+# change of budgets or models is timed without a new synthesis.
+sta-unit:
+	@test -s $(UNIT_OUT)/1_2_yosys.v || { echo "sta-unit: no netlist $(UNIT_OUT)/1_2_yosys.v"; exit 1; }
+	@mkdir -p $(UNIT_DIR)/models
+	@rm -f $(UNIT_DIR)/sta.txt
 	$(UNIT_MODELS)
 	set -o pipefail; $(UNIT_FLOW) run \
 	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \

@@ -32,8 +32,9 @@ export VZ_BLACKBOXES      = $(if $(filter -,$(VZ_KEEP)),,$(VZ_BLOCKS)) \
                             $(filter-out -,$(wordlist 4,9,$(VZ_ROW)))
 export SYNTH_CANONICALIZE_TCL = $(VZ_ROOT)/syn/blackbox.tcl
 
-# 1 keeps the unit as its own module, for a netlist simulation only
-export VZ_KEEP_HIER      ?= 0
+# A unit stays a module of its own, for the grant loop run and the netlist
+# simulation. A block has no kept instance and is flat.
+export VZ_KEEP_HIER      ?= 1
 
 # -----------------------------------------------------------------------------
 # Macros
