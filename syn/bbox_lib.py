@@ -243,6 +243,30 @@ class GrantLoop:
             raise SystemExit(f"bbox_lib: {instance} box lacks grant ports {sorted(connected - set(figures))}")
         return figures
 
+    def loop_ports(self, name, ports):
+        """(port, high, low, figure name) of a client box's request control and grants,
+        with - for the bits of a single-bit port."""
+        instance = name.partition("__")[2]
+        declared = {port: width for _, port, width in ports}
+        found = []
+        for port, (net, _) in sorted(self.instances.get(instance, {}).items()):
+            for spad_port, (spad_net, _) in self.spad.items():
+                if net != spad_net or spad_port not in SPAD_REQUESTS and spad_port not in SPAD_GRANTS:
+                    continue
+                if port not in declared:
+                    raise SystemExit(f"bbox_lib: {name} box has no port {port}")
+                key = re.sub(r"^spad_|_[io]$", "", port)
+                if spad_port in SPAD_GRANTS:
+                    found.append((port, declared[port] - 1, 0, key) if declared[port] else (port, "-", "-", key))
+                    continue
+                layout, width = self.structs[SPAD_REQUESTS[spad_port]]
+                if max(declared[port], 1) != width:
+                    raise SystemExit(f"bbox_lib: {name}.{port} is not one {SPAD_REQUESTS[spad_port]}")
+                found.append((port, layout[REQUEST_CONTROL[0]][0], layout[REQUEST_CONTROL[-1]][1], key))
+        if not found:
+            raise SystemExit(f"bbox_lib: {name} is not a scratchpad client")
+        return found
+
     def pins(self, name, ports, boxes):
         """Port -> bit -> figure of one box, empty outside the loop."""
         base, _, instance = name.partition("__")
@@ -405,6 +429,9 @@ def main():
     parser.add_argument("--top", required=True, help="RTL of vz_top")
     parser.add_argument("--pkg", required=True, help="RTL of vz_pkg")
     parser.add_argument("--kept", required=True, help="kept instance of the run, or -")
+    parser.add_argument("--leave-out", action="append", default=[],
+                        help="instance timed by a model of its own, listed in --loop")
+    parser.add_argument("--loop", help="file of the loop pins of the modules left out")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args()
@@ -431,8 +458,21 @@ def main():
                 return *macros[base], {}
             return budget, budget, pins[name]
 
-        write_library(Path(args.out) / f"blackboxes_{corner}.lib", corner, modules, timing_of)
+        kept = {name: ports for name, ports in modules.items()
+                if name.partition("__")[2] not in args.leave_out}
+        write_library(Path(args.out) / f"blackboxes_{corner}.lib", corner, kept, timing_of)
     write_lef(Path(args.out) / "blackboxes.lef", modules)
+
+    # request control and grant pins of the modules left out, one line each
+    if args.loop:
+        lines = []
+        for instance in args.leave_out:
+            names = [name for name in modules if name.partition("__")[2] == instance]
+            if len(names) != 1:
+                raise SystemExit(f"bbox_lib: {instance} is not one black box of {args.stub}")
+            lines += [f"{names[0]} {port} {high} {low} {key}"
+                      for port, high, low, key in loop.loop_ports(names[0], modules[names[0]])]
+        Path(args.loop).write_text("\n".join(lines) + "\n")
 
 
 if __name__ == "__main__":

@@ -3,7 +3,7 @@
 # =============================================================================
 
 .PHONY: synth-lane pnr pnr-lane gls gls-bfly gls-integrity faultsim synth synth-unit sta-unit \
-        synth-cells
+        sta-loop synth-cells
 
 # The flow is a make of its own, so the caller's flags are not passed down.
 ORFS        = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
@@ -172,11 +172,14 @@ UNIT_OUT    = $(UNIT_DIR)/results/asap7/$(UNIT)/base
 UNIT_FLOW   = $(ORFS) DESIGN_CONFIG=$(abspath syn/unit/config.mk) WORK_HOME=$(UNIT_DIR) \
               VZ_UNIT=$(UNIT) NUM_CORES=2
 BANK_LIB    = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
-UNIT_KEPT   = $(word 3,$(shell awk -v u=$(UNIT) '$$1 == u' syn/units.tsv))
-UNIT_MODELS = $(PYTHON) syn/bbox_lib.py --stub $(UNIT_OUT)/1_1_blackboxes.v --sdc syn/constraint.sdc \
-              --top rtl/top/vz_top.sv --pkg rtl/pkg/vz_pkg.sv --kept $(UNIT_KEPT) \
+UNIT_KEPT   = $(word 3,$(shell awk -v u=$(1) '$$1 == u' syn/units.tsv))
+UNIT_NET    = $(SYN_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+MODELS      = $(PYTHON) syn/bbox_lib.py --stub $(SYN_DIR)/$(1)/results/asap7/$(1)/base/1_1_blackboxes.v \
+              --sdc syn/constraint.sdc --top rtl/top/vz_top.sv --pkg rtl/pkg/vz_pkg.sv \
+              --kept $(call UNIT_KEPT,$(1)) \
               $(foreach b,$(SYN_BLOCKS),--block $(subst =,=$(SYN_DIR)/,$(b))/sta.txt) \
-              --macro vz_ram_1r1w=$(BANK_LIB) --out $(UNIT_DIR)/models
+              --macro vz_ram_1r1w=$(BANK_LIB) --out $(2)
+UNIT_MODELS = $(call MODELS,$(UNIT),$(UNIT_DIR)/models)
 SYN_RUN     = xargs -P $(SYN_JOBS) -I{} sh -c '$(MAKE) --no-print-directory synth-unit UNIT={} \
               > $(SYN_DIR)/{}.log 2>&1 && echo "synth: {} done" || echo {} >> $(SYN_DIR)/failed.txt'
 
@@ -214,6 +217,33 @@ sta-unit:
 	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
 	  VZ_STA_OUT=$(UNIT_DIR)/sta.txt VZ_MODEL_DIR=$(UNIT_DIR)/models > /dev/null
 	@cat $(UNIT_DIR)/sta.txt
+
+# =============================================================================
+# Scratchpad request and grant loop on the unit netlists
+# =============================================================================
+
+# Each client is linked from the netlist of its own unit run and written as a
+# timing model, and the scratchpad's netlist is timed with these models in
+# place of the clients' interface models. A shorter LOOP_UNITS leaves the
+# other clients on their interface models.
+LOOP_UNITS ?= ntt vmu aut bcu load store
+LOOP_DIR    = $(SYN_DIR)/loop
+LOOP_RUN    = $(ORFS) DESIGN_CONFIG=$(abspath syn/unit/config.mk) WORK_HOME=$(LOOP_DIR)/$(1) \
+              VZ_UNIT=$(1) NUM_CORES=2 run RUN_SCRIPT=$(abspath syn/loop.tcl) RUN_LOG_NAME_STEM=loop \
+              VZ_LOOP_DIR=$(LOOP_DIR) VZ_NETLIST=$(call UNIT_NET,$(1)) VZ_MODEL_DIR=$(LOOP_DIR)/$(1)/models
+
+sta-loop:
+	@for unit in spad $(LOOP_UNITS); do test -s $(call UNIT_NET,$$unit) \
+	  || { echo "sta-loop: no netlist $(call UNIT_NET,$$unit)"; exit 1; }; done
+	@rm -rf $(LOOP_DIR)
+	$(call MODELS,spad,$(LOOP_DIR)/spad/models) --loop $(LOOP_DIR)/pins.txt \
+	  $(foreach u,$(LOOP_UNITS),--leave-out $(call UNIT_KEPT,$(u)))
+	$(foreach u,$(LOOP_UNITS),$(call MODELS,$(u),$(LOOP_DIR)/$(u)/models) && \
+	  $(call LOOP_RUN,$(u)) VZ_LOOP_STEP=model VZ_LOOP_KEPT=$(call UNIT_KEPT,$(u)) > /dev/null && ) true
+	$(call LOOP_RUN,spad) VZ_LOOP_STEP=loop VZ_LOOP_OUT=$(LOOP_DIR)/loop.txt > /dev/null
+	@cat $(LOOP_DIR)/loop.txt
+	@awk 'NR == FNR { want += 2; next } NF == 7 && $$4 ~ /^[0-9]+$$/ { good++ } END { exit good != want }' \
+	  $(LOOP_DIR)/pins.txt $(LOOP_DIR)/loop.txt || { echo "sta-loop: negative slack or missing figure"; exit 1; }
 
 # =============================================================================
 # Generic gate count of one unit by module, for reading
