@@ -1993,7 +1993,9 @@ bank. Rows and banks are computed with ``vz_skew_bank`` and ``vz_spad_row``
 from the region-relative address. A transfer client enables the 16 banks of
 every group it presents, with one row per group. Grants come in the same
 cycle, combinationally from the requests. The valid of a request must not
-depend on the grant.
+depend on the grant. The valid and enables of a request, and the grant, are
+therefore timed as one loop through three units, with the budgets of the
+Physical Design Datasheet, section Grant Loop.
 
 Arbitration runs in three steps in every cycle.
 

@@ -36,7 +36,8 @@ its timing is slightly pessimistic. A block run is flat.
 A black box is timed through an interface model that ``syn/bbox_lib.py``
 writes for each unit run. Every input pin of the model has one setup time
 and every output pin one clock-to-output delay, the worst of the pins of
-its kind, as listed below.
+its kind, as listed below. The pins of the scratchpad grant loop are the
+exception and carry the budgets of section `Grant Loop`_.
 
 .. list-table:: Interface models of black boxes
    :header-rows: 1
@@ -53,6 +54,21 @@ its kind, as listed below.
    * - Another unit
      - the port budget of the constraint file (556 ps each), which is what
        that unit's own run assumed
+   * - Scratchpad, in the run of a client
+     - the valid and enables of that client's requests must arrive by
+       556 ps (setup 2,172 ps), and that client's grants leave at 1,800 ps;
+       every other pin, the other clients' requests and grants included, as
+       another unit
+   * - Client, in the scratchpad's run
+     - its grant inputs are required by 1,800 ps (setup 928 ps); every other
+       pin as another unit, so its requests leave at 556 ps
+
+The budgets of the scratchpad model cover only the elements of the client
+under test, because another client's model gives its request at 556 ps
+itself, and a path between two models would have zero slack by
+construction. The bit positions of the valid and enables are taken from the
+request structs of ``vz_pkg`` and the connections of ``vz_top``, and a pin
+of the loop that cannot be placed stops the run.
 
 A block port is registered in the unit on one side and inside the block on
 the other, apart from the logic that the block's own run times against its
@@ -106,6 +122,10 @@ The make targets are listed below. None of them is part of ``make ci``.
    * - ``make sta-unit UNIT=u``
      - the interface models and timing of ``make synth-unit`` again, on its
        netlist, without Yosys
+   * - ``make sta-loop``
+     - timing models of the six scratchpad clients from their unit netlists,
+       then the scratchpad request and grant loop at both corners
+       (``build/syn/loop/loop.txt``)
    * - ``make synth-cells MODULE=m``
      - Yosys generic gate count of one module by submodule, for reading
    * - ``make synth-lane``
@@ -156,9 +176,13 @@ The port delays are listed below.
      - 4 fF load
 
 The maximum leaves a fifth of the period for wiring on either side, since
-every port of a unit or a block is registered on the far side. The minimum
-of zero is the hardest hold case. There is no false path, multicycle path or
-other timing exception.
+every port of a unit or a block is registered on the far side, apart from
+the requests and grants of the scratchpad. Those go through three units in
+one cycle, and the constraint file names their budgets beside the port
+delays (``req_max`` of 556 ps and ``gnt_max`` of 1,800 ps), which the
+interface models apply (section `Grant Loop`_). The minimum of zero is the
+hardest hold case. There is no false path, multicycle path or other timing
+exception.
 
 The unit timing in ``syn/sta.tcl`` reads the Yosys netlist into OpenROAD
 with the interface models and abstracts of the black boxes. Yosys buffers
@@ -170,6 +194,94 @@ clock is ideal, so the worst hold slack that the timing gives is for reading
 only, because hold is repaired at clock tree synthesis. Resets are not yet
 buffered, so recovery and removal checks are off and data pins only are
 timed.
+
+Grant Loop
+==========
+
+The scratchpad grants a request in the cycle in which it is presented,
+combinationally from the requests of all clients, and every client takes its
+grant in the same cycle into its own registers. A path of the loop starts at
+a client register, leaves the client as the valid or an enable of a request,
+passes the scratchpad's arbitration and ends, as a grant, at a register of
+the same or another client. The cycle of 2,728 ps (period less setup
+uncertainty, slow corner) is divided as listed below.
+
+.. list-table:: Grant loop budgets
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Part
+     - Ports
+     - Budget
+   * - Client request
+     - ``valid`` and ``en`` of ``spad_rd_req_o`` and ``spad_wr_req_o`` of the
+       NTT, vector, automorphism and conversion units, ``spad_wr_req_o`` of
+       the load engine and ``spad_rd_req_o`` of the store engine
+     - out of the client by 556 ps (``req_max``)
+   * - Arbitration
+     - ``rd_req_i``, ``wr_req_i``, ``xfer_rd_req_i`` and ``xfer_wr_req_i`` of
+       the scratchpad to ``rd_gnt_o``, ``wr_gnt_o``, ``xfer_rd_gnt_o`` and
+       ``xfer_wr_gnt_o``
+     - grants out by 1,800 ps (``gnt_max``), 1,244 ps after the request
+   * - Consumer
+     - ``spad_rd_gnt_i`` and ``spad_wr_gnt_i`` of every client, to the
+       client's registers
+     - 928 ps, setup included
+
+The row and data fields of a request go into the bank registers and keep the
+port budget of 556 ps, as does ``xfer_rd_block_o``. Each unit run checks its
+own part against the budgets through the interface models, and the loop run
+times the whole loop.
+
+``make sta-loop`` runs on the netlists of ``make synth-unit`` for the
+scratchpad and the six clients. Each client unit is linked from the netlist
+of its own run with the models of its own black boxes and the constraint
+file, its nets are repaired as in the unit timing, and OpenSTA writes its
+timing model at both corners (``write_timing_model``) under the name of its
+black box in the scratchpad's run. The scratchpad's netlist is then linked
+as ``vz_top`` with these models in place of the clients' interface models,
+and the other black boxes keep theirs. A timing model holds the client's
+setup time at every input and its clock-to-output delay, by load, at every
+output, so the loop is timed with the client's own logic on both sides of
+the scratchpad. As in the unit timing, no buffer is inserted, so a net of
+high fanout that placement would buffer counts with its whole load. The run
+takes about half an hour and at most 4.2 GB.
+
+The figures are written to ``build/syn/loop/loop.txt``, one line per corner,
+client and loop port, with the fields listed below, and the ten worst paths
+through the loop ports to ``loop_WC.rpt`` and ``loop_BC.rpt`` in the reports
+folder of ``build/syn/loop/spad``. The target fails on a negative slack or a
+missing line.
+
+.. list-table:: Loop figures (``loop.txt``)
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Content
+   * - 1, 2
+     - corner and client instance (``u_ntt``)
+   * - 3
+     - loop port: ``rd_req`` or ``wr_req`` for the valid and enables of a
+       request, ``rd_gnt`` or ``wr_gnt`` for a grant
+   * - 4
+     - slack in ps of the worst path through the port
+   * - 5, 6
+     - start and end point of that path
+   * - 7
+     - budget left in ps at the slow corner: for a request, 556 ps less the
+       latest valid or enable out of the client; for a grant, the time by
+       which the client needs the grant less 1,800 ps; ``-`` at the fast
+       corner, or for a grant path that does not end at the grant input
+
+A request line's path ends at the grant input of some client. A grant
+line's path starts at a client's request or at another input of the
+arbitration, such as a register of the command processor. A path out of a
+client's model starts at the client's request pin, which stands for the
+register behind it. The slack is that of the whole loop. The budget column shows which part uses the time: a negative
+budget with a positive slack means that the part takes time that another
+part leaves, which the loop allows but the unit run of that part reports as
+negative slack.
 
 Memories
 ========

@@ -29,8 +29,9 @@ set out_min       0
 # grant in that cycle, so the loop runs through three units. The valid and
 # enables of a client's request must leave the client by req_max, and the
 # grants must leave the scratchpad by gnt_max, which leaves the rest of the
-# cycle to the client logic that takes the grant. Both apply to interface
-# models only (syn/bbox_lib.py), since no such port is a port of vz_top.
+# cycle to the client logic that takes the grant. No such port is a port of
+# vz_top, so the interface models (syn/bbox_lib.py) apply both, and the loop
+# run (syn/loop.tcl) reports against them.
 set req_max       [expr {$clk_period * 0.2}]
 set gnt_max       [expr {$clk_period * 0.648}]
 
