@@ -229,16 +229,19 @@ uncertainty, slow corner) is divided as listed below.
      - out of the client by 556 ps (``req_max``)
    * - Arbitration
      - ``rd_req_i``, ``wr_req_i``, ``xfer_rd_req_i`` and ``xfer_wr_req_i`` of
-       the scratchpad to ``rd_gnt_o``, ``wr_gnt_o``, ``xfer_rd_gnt_o`` and
-       ``xfer_wr_gnt_o``
+       the scratchpad to ``rd_gnt_o``, ``wr_gnt_o``, ``xfer_rd_gnt_o``,
+       ``xfer_wr_gnt_o`` and ``xfer_rd_block_o``
      - grants out by 1,800 ps (``gnt_max``), 1,244 ps after the request
    * - Consumer
-     - ``spad_rd_gnt_i`` and ``spad_wr_gnt_i`` of every client, to the
-       client's registers
+     - ``spad_rd_gnt_i`` and ``spad_wr_gnt_i`` of every client and
+       ``spad_rd_block_i`` of the store engine, to the client's registers
      - 928 ps, setup included
 
 The row and data fields of a request go into the bank registers and keep the
-port budget of 556 ps, as does ``xfer_rd_block_o``. Each unit run checks its
+port budget of 556 ps. The read block of forced scrub slots
+(``xfer_rd_block_o``) has the grant's budget, because it compares the scrub
+interval registers in the same cycle and an APB write to them takes effect
+at its edge. Each unit run checks its
 own part against the budgets through the interface models, and the loop run
 times the whole loop.
 

@@ -28,7 +28,9 @@ from pathlib import Path
 SPAD = "vz_spad"
 SPAD_REQUESTS = {"rd_req_i": "spad_rd_req_t", "wr_req_i": "spad_wr_req_t",
                  "xfer_rd_req_i": "spad_rd_req_t", "xfer_wr_req_i": "spad_wr_req_t"}
-SPAD_GRANTS = ("rd_gnt_o", "wr_gnt_o", "xfer_rd_gnt_o", "xfer_wr_gnt_o")
+# The read block of forced scrub slots is timed as a grant, because it is
+# formed in the same cycle from the scrub interval registers.
+SPAD_GRANTS = ("rd_gnt_o", "wr_gnt_o", "xfer_rd_gnt_o", "xfer_wr_gnt_o", "xfer_rd_block_o")
 REQUEST_CONTROL = ("valid", "en")
 
 # ==============================================================================

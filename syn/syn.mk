@@ -222,6 +222,7 @@ sta-unit:
 	  RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta \
 	  VZ_STA_OUT=$(UNIT_DIR)/sta.txt VZ_MODEL_DIR=$(UNIT_DIR)/models > /dev/null
 	@cat $(UNIT_DIR)/sta.txt
+	$(PYTHON) syn/summary.py --units syn/units.tsv --dir $(SYN_DIR) --unit $(UNIT)
 
 # =============================================================================
 # Scratchpad request and grant loop on the unit netlists
