@@ -51,11 +51,23 @@ module vz_bcu_obuf
   localparam int unsigned PtrW = $clog2(OutDepth);
   localparam int unsigned CountW = $clog2(OutDepth + 1);
 
+  // RAM groups of whole 46-bit macros, the register file that the RAM
+  // wrapper picks at this depth, so that the split adds no macro
+  localparam int unsigned MacroW = 46;
+  localparam int unsigned Groups = 8;
+  localparam int unsigned GroupW = ((EntryW + MacroW - 1) / MacroW + Groups - 1) / Groups * MacroW;
+  localparam int unsigned LastW = EntryW - (Groups - 1) * GroupW;
+
+  if (EntryW <= (Groups - 1) * GroupW || LastW > GroupW) begin : gen_group_check
+    $error("vz_bcu_obuf: the entry does not split into the RAM groups");
+  end
+
   // ===========================================================================
   // RAM queue
   // ===========================================================================
 
   logic                  ram_rd;
+  logic   [  Groups-1:0] group_rd;
   logic   [    PtrW-1:0] wr_ptr_q;
   logic   [    PtrW-1:0] rd_ptr_q;
   logic   [  CountW-1:0] count_q;
@@ -63,6 +75,8 @@ module vz_bcu_obuf
   logic   [RelAddrW-1:0] push_rel;
   entry_t                push_entry;
   entry_t                ram_entry;
+  logic   [  EntryW-1:0] push_bits;
+  logic   [  EntryW-1:0] ram_bits;
 
   // the chunk address needs the destination slot and size of the limb
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,18 +94,26 @@ module vz_bcu_obuf
           data: push_data_i
       };
 
-  vz_ram_1r1w #(
-    .Depth(OutDepth),
-    .Width(EntryW)
-  ) u_ram (
-    .clk_i    (clk_i),
-    .wr_en_i  (push_valid_i),
-    .wr_addr_i(wr_ptr_q),
-    .wr_data_i(push_entry),
-    .rd_en_i  (ram_rd),
-    .rd_addr_i(rd_ptr_q),
-    .rd_data_o(ram_entry)
-  );
+  assign push_bits = push_entry;
+  assign ram_entry = ram_bits;
+
+  // each group reads with its own enable
+  for (genvar g = 0; g < Groups; g++) begin : gen_group
+    localparam int unsigned Width = (g == Groups - 1) ? LastW : GroupW;
+
+    vz_ram_1r1w #(
+      .Depth(OutDepth),
+      .Width(Width)
+    ) u_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (push_valid_i),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i(push_bits[g*GroupW+:Width]),
+      .rd_en_i  (group_rd[g]),
+      .rd_addr_i(rd_ptr_q),
+      .rd_data_o(ram_bits[g*GroupW+:Width])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,6 +149,7 @@ module vz_bcu_obuf
   entry_t head_next;
   logic   skid_load;
   logic   skid_keep;
+  logic   skid_valid_next;
 
   assign head_drop = ctx_dead_i[head_q.ctx];
   assign pop = head_valid_q && (head_drop || spad_wr_gnt_i);
@@ -136,18 +159,60 @@ module vz_bcu_obuf
   assign head_next = skid_valid_q ? skid_q : ram_entry;
   assign skid_keep = skid_valid_q && !head_free;
   assign skid_load = inflight_q && (skid_valid_q ? head_free : !head_free);
-
-  // two stages hold at most two results, counting the one in the RAM output
-  assign ram_rd = (count_q != '0) &&
-                  ((2'(head_valid_q) + 2'(skid_valid_q) + 2'(inflight_q) - 2'(pop)) <= 2'd1);
+  assign skid_valid_next = skid_keep || skid_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       skid_valid_q <= 1'b0;
       head_valid_q <= 1'b0;
     end else begin
-      skid_valid_q <= skid_keep || skid_load;
+      skid_valid_q <= skid_valid_next;
       head_valid_q <= head_valid_next;
+    end
+  end
+
+  // ===========================================================================
+  // RAM read
+  // ===========================================================================
+
+  // Two stages hold at most two results, counting the one in the RAM
+  // output, so a read is started while they hold at most one result after
+  // this cycle's pop. Both answers, without and with a pop, are registered a
+  // cycle ahead, once for the count and once per RAM group, so that the
+  // write grant only selects between them in front of the macro enables.
+  // Every copy steps from its own read, so that synthesis cannot merge the
+  // copies.
+  logic [  Groups:0] rd_stay_q;
+  logic [  Groups:0] rd_pop_q;
+  logic [  Groups:0] copy_rd;
+  logic [       1:0] stages_next;
+  logic [CountW-1:0] count_in;
+  logic              stay_after_read;
+  logic              stay_after_idle;
+  logic              pop_after_read;
+  logic              pop_after_idle;
+
+  assign copy_rd         = pop ? rd_pop_q : rd_stay_q;
+  assign group_rd        = copy_rd[Groups-1:0];
+  assign ram_rd          = copy_rd[Groups];
+
+  // the next cycle's stages hold these results and, after a read, the RAM output
+  assign stages_next     = 2'(head_valid_next) + 2'(skid_valid_next);
+  assign count_in        = count_q + CountW'(push_valid_i);
+  assign stay_after_read = (count_in != CountW'(1)) && (stages_next == 2'd0);
+  assign stay_after_idle = (count_in != '0) && (stages_next <= 2'd1);
+  assign pop_after_read  = (count_in != CountW'(1)) && (stages_next <= 2'd1);
+  assign pop_after_idle  = (count_in != '0);
+
+  for (genvar i = 0; i <= Groups; i++) begin : gen_rd_copy
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_stay_q[i] <= 1'b0;
+        rd_pop_q[i]  <= 1'b0;
+      end else begin
+        rd_stay_q[i] <= copy_rd[i] ? stay_after_read : stay_after_idle;
+        rd_pop_q[i]  <= copy_rd[i] ? pop_after_read : pop_after_idle;
+      end
     end
   end
 
@@ -272,6 +337,15 @@ module vz_bcu_obuf
   a_valid_registered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_q == (head_valid_q && !ctx_dead_i[head_q.ctx]));
+
+  // the read decided a cycle ahead is the one the occupancy asks for now
+  a_read_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_rd == ((count_q != '0) &&
+               ((2'(head_valid_q) + 2'(skid_valid_q) + 2'(inflight_q) - 2'(pop)) <= 2'd1)));
+
+  a_copies_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_rd == {(Groups + 1) {ram_rd}});
 
   a_gnt_on_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_wr_gnt_i |-> spad_wr_req_o.valid);
