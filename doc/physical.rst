@@ -522,16 +522,9 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The rows of the five blocks, the command processor, the NTT and the
-conversion unit come from a seventh run on commit 7cf0020, whose RTL of
-those units is the present design. The automorphism row comes from the
-fifth run, and its RTL has not changed since. The store row comes from the
-sixth run, before the group wait counts of the bounded watchdog exemption. The load row comes from the sixth run, made before the key
-stream's window on a shared port, because the seventh run of the load
-engine was stopped by the two-hour cap. The rows of the scratchpad and the
-vector unit come from the first run and the
-integrity row from the third, and the RTL of each of those units has
-changed since.
+Every row comes from an eighth run on the present RTL, with the unit kept
+as a module of its own and the grant loop budgets in the interface models.
+The figures of the earlier runs are given in the paragraphs below.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -598,108 +591,109 @@ changed since.
      - ``mod_i[317]`` to ``s3_fold_res[4]$_SDFFCE_PP0P_/D``
    * - cmd
      - 1
-     - 491,879
-     - 40,800
+     - 495,496
+     - 40,801
      - 32
      - 262,144
-     - 66,430
-     - +351
-     - +1,000
-     - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
+     - 66,794
+     - +373
+     - +1,062
+     - ``u_load/mod_rd_req_o[0]`` to ``u_cmd/u_modtab.ecc_corr_o[2]$_DFF_PN0_/D``
    * - load
      - 1
-     - 463,249
-     - 60,269
+     - 464,727
+     - 60,398
      - 56
      - 103,424
-     - 69,512
-     - +337
-     - +1,537
-     - ``u_load.u_read.gen_port[2].u_port.skid_valid_o[0]$_DFF_PN0_/QN`` to ``u_load.u_spadwr.desc_beat_o[0]$_DFF_PN0_/D``
+     - 69,452
+     - +193
+     - +387
+     - ``u_load/u_spadwr.spad_wr_req_o[6096]$_DFF_PN0_/QN`` to ``u_spad/xfer_wr_req_i[6096]``
    * - store
      - 1
-     - 700,640
-     - 119,095
+     - 694,406
+     - 119,127
      - 9
      - 13,248
-     - 96,656
-     - +593
-     - +1,421
-     - ``u_cmd/step_cmd_o[628]`` to ``u_store.u_steps.room_o[12]$_DFF_PN1_/D``
+     - 96,705
+     - +313
+     - +445
+     - ``u_store/u_rdsched.slot_valid_q[1]$_DFFE_PN0P_/QN`` to ``u_spad/xfer_rd_req_i[1937]``
    * - spad
      - 1
-     - 250,134
-     - 51,530
+     - 265,875
+     - 51,534
      - 0
      - 0
-     - 38,900
-     - +514
-     - +1,090
-     - ``u_ntt/spad_rd_req_o[1951]`` to ``u_store/spad_rd_gnt_i[4]``
+     - 39,873
+     - +87
+     - +694
+     - ``u_vmu/spad_wr_req_o[6066]`` to ``u_load/spad_wr_gnt_i[5]``
    * - ntt
      - 1
-     - 316,153
-     - 33,494
+     - 337,130
+     - 33,515
      - 160
      - 1,146,880
-     - 81,385
-     - +599
-     - +1,595
-     - ``u_ntt.beat_d[3][25]$_DFF_P_/Q`` to ``u_ntt.u_col1.gen_bfly[0].u_bfly/mod_pre1_i[47]``
+     - 83,376
+     - +360
+     - +466
+     - ``u_ntt/u_obuf.head_en_q[47]$_DFFE_PP_/Q`` to ``u_spad/wr_req_i[6049]``
    * - vmu
      - 1
-     - 233,048
-     - 27,447
+     - 242,058
+     - 27,472
      - 110
      - 161,920
-     - 38,691
-     - +670
-     - +1,615
-     - ``u_vmu.in_valid_q$_DFF_PN0_/QN`` to ``u_vmu.gen_lane[0].u_lane/in_valid_i``
+     - 39,372
+     - +108
+     - +442
+     - ``u_spad/wr_gnt_o[1]`` to ``u_vmu/u_obuf.rd_pop_q[0]$_DFF_PN0_/D``
    * - aut
      - 1
-     - 464,257
-     - 55,000
+     - 489,168
+     - 55,003
      - 109
      - 160,448
-     - 68,807
-     - +183
-     - +1,221
-     - ``u_spad/rd_rsp_o[11715]`` to ``u_aut.u_sum.gen_tree[0].sum0_q[880]$_DFFE_PP_/D``
+     - 71,024
+     - +296
+     - +489
+     - ``u_spad/rd_rsp_o[10147]`` to ``u_aut/u_sum.gen_tree[0].sum0_q[474]$_DFFE_PP_/D``
    * - bcu
      - 1
-     - 109,547
-     - 12,154
+     - 124,195
+     - 12,175
      - 88
      - 351,296
-     - 27,536
-     - +296
-     - +1,588
-     - ``u_bcu.beat_d[5][28]$_DFF_P_/Q`` to ``u_bcu.gen_lane[0].u_mac/half_i[36]``
+     - 28,805
+     - +200
+     - +387
+     - ``u_bcu/u_issue.req_half_q$_DFFE_PP_/Q`` to ``u_spad/rd_req_i[8068]``
    * - integrity
      - 1
-     - 113,313
-     - 13,099
+     - 113,444
+     - 13,095
      - 0
      - 0
-     - 14,196
-     - +1,083
+     - 14,268
+     - +1,084
      - +1,615
-     - ``u_vmu/busy_o[18]`` to ``u_integrity.retries_q[60]$_DFFE_PN0P_/D``
+     - ``u_bcu/busy_o[25]`` to ``u_integrity/retries_q[11]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,371,524
-     - 920,928
+     - 14,455,803
+     - 921,160
      - 564
      - 2,199,360
-     - 1,889,520
-     - +183
-     - +1,000
-     -
+     - 1,897,077
+     - +87
+     - +387
+     - 
 
-Every row meets 360 MHz at both corners before placement. The
-automorphism unit has the least margin at the slow corner (+183 ps), and
-the command processor at the fast corner (+1,000 ps).
+Every row meets 360 MHz at both corners before placement. The scratchpad
+has the least margin at the slow corner (+87 ps, its arbitration against
+the grant budget), and the load engine and conversion unit at the fast
+corner (+387 ps, with the budgets of the grant loop).
 
 The paths that missed in the first run and their state are listed below.
 

@@ -87,17 +87,15 @@ cases are in `dv/tests/cases/top_long.list` and run in `make test-top-long`
 outside CI.
 
 The time of `.ci/run` was measured on two cores with
-`taskset -c 0,1 bash .ci/run` in a fresh clone of the present tree, with an
+`taskset -c 0,1 bash .ci/run` in a fresh clone of commit fd989e3, whose
+tests are those of the present tree and whose RTL lacks only the NTT and
+conversion result buffers' read ahead, with an
 empty HOME and an empty compiler cache (ccache and the Python packages were
-already installed, so their download is not included), while `make
-coverage`, an equivalence proof run and one synthesis ran on the other six
-cores. It passed in 95.6 minutes against the budget of 60: lint and
-elaboration side by side 7.8 minutes, the unit suites 24.4, `test-top` 38.6
-(15.5 of them for the testbench build, 217 cases) and `mutants-ci` 24.8.
-An earlier run of the tree before the register, retire and detail cases
-took 80.3 minutes, and a run with the checks in two lanes side by side
-took 84.4, because the run is bound by its processor time (see known
-issues).
+already installed, so their download is not included), while unit
+syntheses, timing runs and test builds ran on the other six cores. It
+passed in 49.6 minutes against the budget of 60: lint and elaboration side
+by side 3.8 minutes, the unit suites 12.2, `test-top` 19.6 (220 cases) and
+`mutants-ci` 14.0.
 
 The following targets run outside CI. Their last results are in the
 measured-results table below, each with the target that produced it.
@@ -115,8 +113,9 @@ measured-results table below, each with the target that produced it.
 | `make perf-keyswitch` | read-port use of the key inner product at a fixed 200-cycle read latency and at latencies drawn up to 200 cycles, with a per-port table of how the cycles were spent | run time |
 | `make test-keyswitch` | the 24-limb key switch at 2^16 as the six tile jobs of the Interface Datasheet's slot plan, and a key switch of two 12-limb digits in one job | run time |
 | `make faultsim` | stuck-at fault simulation of one multiplier lane | run time |
-| `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`) | hours, and memory |
-| `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks | hours each, one at a time |
+| `make synth`, `make synth-lane` | synthesis and timing of every unit, synthesis and floorplan of the multiplier lane (`doc/physical.rst`); a unit with negative setup slack at either corner, or a missing figure, fails | hours, and memory |
+| `make sta-unit UNIT=u`, `make sta-loop` | timing of one unit's netlist again without Yosys, and the scratchpad request and grant loop timed on the unit netlists with each client's timing model (Physical Design Datasheet, section Grant Loop); both fail on negative setup slack or a missing figure | needs the unit netlists of `make synth` |
+| `make pnr BLOCK=b`, `make pnr-lane` | layout of one line of `syn/pnr/blocks.tsv` (a datapath block or a unit) to routing, timed at both corners with propagated clocks; fails on negative setup or hold slack at either corner, a router violation, an unrouted net or a missing figure | hours each, one at a time |
 | `make gls BLOCK=b`, `make gls-bfly` | the NTT unit testbench with every butterfly (bfly), or the vector unit testbench with every vector lane (vlane), replaced by the routed netlist of the block, or by the netlist named in `GLS_NET` | needs `make pnr BLOCK=b` first |
 | `make gls-integrity` | a reset check from X in Icarus and one top-level case, errors:flip_once, with the integrity unit replaced by its netlist from the unit flow | a unit synthesis and a second top-level testbench build |
 | `make model` | the Murphi models of the job lifecycle and of the store engine's step records and write fence (Debian package `rumur`) | run time |
@@ -186,17 +185,18 @@ Each figure below names the make target that measured it.
 | Basis conversion products per cycle, first read to last limb | 64 | 63.83 (LINCOMB, 12 sources to 6 results at 2^13), 63.33 (EXT, 1 to 36 targets at 2^12) | `make test-bcu` |
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
-| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7 | no negative setup slack at WC and BC | WC +183 ps (automorphism unit, from a scratchpad read response into its read sum tree; its result buffer's head select into the scratchpad write request has +593 ps with the head pointer copied per bank group); store engine +593 ps and load engine +337 ps with the longest-waiting order of their transfer clients, both measured before the group wait counts of the bounded watchdog exemption and the load engine also before the key stream's shared-port window (the run with it stopped by the two-hour cap); conversion unit +296 ps, command processor +351 ps and NTT +599 ps on commit 7cf0020; every other unit and block +296 ps or more; BC +1,000 ps (command processor) | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
-| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,371,524 cells, 920,928 flip-flops, 564 macros of 2,199,360 bits | `make synth`, `make synth-unit` (blocks, cmd, ntt, bcu on 7cf0020; load, store, aut, integrity) |
+| Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7, with the scratchpad request and grant loop budgeted (request valid and enables out by 556 ps, grants by 1,800 ps) | no negative setup slack at WC and BC | WC +87 ps (scratchpad, from the vector unit's write request through its arbitration to the load engine's write grant); load engine +193, NTT +360, conversion unit +200, vector unit +108, automorphism unit +296, store engine +313, command processor +373, integrity unit +1,084 ps; every block +428 ps or more; BC +387 ps (load engine and conversion unit); all on the present RTL, every unit kept as a module of its own | `make synth-unit`, `make sta-unit` |
+| Scratchpad request and grant loop timed on the unit netlists, each client by its own timing model | no negative setup slack at WC and BC | every loop path positive: WC +173 ps worst (conversion unit's write request to the load engine's write grant), BC +1,336 ps; on netlists made before the NTT and conversion result buffers read ahead and the load engine's limb write count moved behind the grant (see known issues) | `make sta-loop` |
+| Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,455,803 cells, 921,160 flip-flops, 564 macros of 2,199,360 bits | `make synth-unit` (every block and unit on the present RTL) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (second attempt, ports timed against its own clock tree) +522, +30, +1,373, +0.6 ps after clock tree synthesis, detailed routing ended by the out-of-memory killer at 22.4 GiB; command processor not laid out (491,879 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
-| Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects | `make gls-integrity` |
-| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 217 cases, 217 passed, no known failures, on the present tree (two-core `.ci/run` above); `make test-top-long`: 109 cases, of which the 104 that were in it before five moved from `top.list` passed in a run before the bounded watchdog exemption, and all 318 cases of both lists at commit dfe9a86 (the present RTL) passed in `make coverage`; `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make coverage`, `make test-top-full` |
-| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit dfe9a86, whose RTL is the present design, 329 of 329 runs passed (11 unit suites, 318 top-level cases): lines 6,644 of 6,645 (100.0%), branches 2,010 of 2,014 (99.8%), every unit at 97.3% of branches or more, 114 of 115 cover points hit and c_store_fence_held a listed known miss, closing line `coverage: 122 passed, 0 failed`, 6,350 s on six cores shared with other runs; the register cases and the scratchpad's clear_first test added since were not in it (`doc/coverage.rst`) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`). M156 to M167, on the group wait counts of the load and store engines, were each run against `test-load:refused_bound` or `test-store:refused_bound` and all 12 killed, and M100 is killed by `test-spad:clear_first`. On the present design `make mutants-eqy` proved 9 of its 12 rows (M04, M07, M08, M26, M40, M59, M71, M92 and M124, the last new) and left M66, M136 and M137 of the store read scheduler undecided at 600 s, so those three are listed survivors again; `make mutants-eqy-controls` found the control of every proved row different | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects; both again on the present RTL, with the fault-record queue shown in the cycle after each push and pop | `make gls-integrity` |
+| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 220 cases, 220 passed, no known failures, on the present RTL (two-core `.ci/run` above); `make test-top-long`: 109 cases, of which the 104 that were in it before five moved from `top.list` passed in a run before the bounded watchdog exemption, and all 318 cases of both lists at commit dfe9a86, before the fault-record queue and grant loop changes, passed in `make coverage`; `make test-top-long` has not been run on the present RTL; `make test-top-full`: 5 cases, 5 passed (after the key stream's shared-port window) | `make test-top`, `make test-top-long`, `make coverage`, `make test-top-full` |
+| Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit dfe9a86, before the fault-record queue and grant loop changes, 329 of 329 runs passed (11 unit suites, 318 top-level cases): lines 6,644 of 6,645 (100.0%), branches 2,010 of 2,014 (99.8%), every unit at 97.3% of branches or more, 114 of 115 cover points hit and c_store_fence_held a listed known miss, closing line `coverage: 122 passed, 0 failed`, 6,350 s on six cores shared with other runs; the register cases, the scratchpad's clear_first test and the integrity unit's queue_edge test added since were not in it, and the changed RTL has not been measured (`doc/coverage.rst`) | `make coverage` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows. CI set of 30 rows (`make mutants-ci`): 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table last run in full at 113 rows: 96 killed, 8 that survive their test and are proved equivalent by eqy, 9 listed survivors, none waived; `mutants-eqy` passed all eight proofs and every control gate was found different (`mutants-eqy-controls`); since then M91 is killed by `test-spad` and M94 by `test-store`. The rows added since, M117 to M155, were run one by one against their tests as they were added (and M83, M84, M138 to M141 again after the automorphism result buffer changed): 35 of the 39 killed, M124, M136, M137 and M141 listed survivors (`dv/mutants/known_survivors.tsv`). M156 to M167, on the group wait counts of the load and store engines, were each run against `test-load:refused_bound` or `test-store:refused_bound` and all 12 killed, and M100 is killed by `test-spad:clear_first`. When the compute clients' write valid and the result buffers' RAM reads were registered a cycle ahead, and the load engine's limb write count moved behind the grant, the rows on the changed lines (M10, M11, M22, M23, M44, M50 to M52, M55, M83, M84, M138 to M141, M150 to M153 and M155) followed their lines and were each run against their tests: all killed except M141, which was already listed. M50 moved with the conversion unit's write valid to its registered next state. On the present design `make mutants-eqy` proved 9 of its 12 rows (M04, M07, M08, M26, M40, M59, M71, M92 and M124, the last new) and left M66, M136 and M137 of the store read scheduler undecided at 600 s, so those three are listed survivors again; `make mutants-eqy-controls` found the control of every proved row different | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) on the present design with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover) | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots (key_window:prove, 212 s, and 386 s again with the shared-port window, whose flag the harness leaves free), and a copy with the window check at 25 fails (section Negative control of the Formal Verification document); the three cover points reached within 28 cycles (key_window:cover, 315 s) | `make formal` |
 
@@ -213,15 +213,6 @@ testbenches with no refused grants.
 Each line below is a missing feature, a missed target or a known weakness,
 with its reason.
 
-* `.ci/run` takes 95.6 minutes on two cores against the budget of 60 (see
-  Use). Running the checks in two lanes did not help, because the run is
-  bound by processor time. Most of it goes to Verilator builds: each unit
-  testbench spends 80 to 230 s in its C++ compile and the command
-  processor's 106 s in Verilator itself, the top-level testbench build
-  takes 15.5 minutes, and each of the 30 mutant rows of the CI set builds
-  its unit testbench again. No top-level case takes more than 46 processor
-  seconds, so moving cases to `make test-top-long` saves little without
-  leaving a feature without a CI case.
 * The key inner product with one digit meets its read-port target with
   little margin, 85.1% of the cycles against 85% at a fixed 200-cycle read
   latency (`make perf-keyswitch`, vmu:perf_d1). With one digit the vector
@@ -303,28 +294,16 @@ with its reason.
 * The cover point of the store fence at the issue stage
   (`c_store_fence_held`) is a listed known miss of `make coverage`, because
   the step records hold a fenced job's steps before they reach it.
-* The automorphism unit meets 360 MHz before placement with +183 ps at the
-  slow corner (`make synth-unit UNIT=aut`, Physical Design Datasheet,
-  section Unit Synthesis and Timing), on a path from the scratchpad's read
-  response into the first stage of its read sum tree. Its result buffer's
-  head select, which had no margin before, has +593 ps with the head
-  pointer copied once per bank group. ABC buffers each copy's select as a
-  chain 27 buffers deep, and the unit has not been laid out to see how
-  much of that margin wires leave.
-* The load engine meets 360 MHz before placement with +337 ps, measured
-  before the key stream's window of 8 bursts on a shared port, whose
-  per-port counters have not been synthesized. Its synthesis took 114.6
-  minutes of the two-hour cap of `make synth-unit`, and the run with the
-  window (commit 7cf0020) was stopped by that cap in technology mapping, so
-  it failed and gave no figures.
-* The synthesis rows of the scratchpad and the vector unit come from the
-  first `make synth` and the integrity row from its third run, all on RTL
-  older than the present design. The blocks, the command processor, the
-  NTT and the conversion unit were synthesized on commit 7cf0020, whose
-  RTL of those units is the present one. The automorphism unit has not
-  changed since its run. The store row, like the load row, predates the
-  group wait counts of the bounded watchdog exemption, which add a few
-  gates between the scratchpad grant and the registered waiting flags.
+* The scratchpad request and grant loop meets its budgets in every unit
+  run, but with little margin before placement: the scratchpad's
+  arbitration takes 1,157 ps of its 1,244 ps (+87 ps at the slow corner),
+  and wires are not counted. `make sta-loop` was run on unit netlists made
+  before the NTT and conversion result buffers read their RAM a cycle
+  ahead and before the load engine's limb write count moved behind the
+  grant. On those netlists every loop path had positive slack at both
+  corners, although the consumers of those three units' grants were over
+  their 928 ps budget, and the loop run has not been repeated on the
+  present netlists.
 * `make synth` times the units before placement only, with ideal clocks,
   no wire load and drivers resized but not buffered, and the scratchpad
   banks are black boxes timed as one register-file macro. The seed table's
@@ -341,6 +320,15 @@ with its reason.
   +522 and +30 ps, BC +1,373 and +0.6 ps), but its detailed routing grew to
   22.4 GiB at 20% of the first pass and was ended by the kernel, so it has
   no routed figure after two attempts.
+* The Interface Datasheet gives no bound on how long RREADY of a port
+  stays low beside a compute form. The load engine's write client picks the
+  longest-waiting beat of each bank group by wait counts that saturate at
+  63 and breaks ties by a pointer that steps every cycle, so on reading,
+  one port can win every tie while another port's full skid buffer waits.
+  No test or proof shows a bound or an unbounded wait.
+* The integrity unit has not been laid out since its fault-record queue
+  changed, and its earlier layout attempts ended before detailed routing
+  (see above), so it has no routed figure on any RTL.
 * The modulus table (60 entries of 97 bits, one-cycle lookups for every
   unit) is held in flip-flops and costs about 80,000 Yosys generic gates,
   more area than a build from register-file macros, which would change the
