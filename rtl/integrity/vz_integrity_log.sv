@@ -1,12 +1,13 @@
 // =============================================================================
-// vz_integrity_log.sv : fault-record queue with per-source pending slots
+// vz_integrity_log.sv : fault-record queue, all records of a cycle
 // =============================================================================
 
 module vz_integrity_log
   import vz_pkg::*;
 #(
-  parameter int unsigned Depth     = 32,
-  parameter int unsigned OverflowW = 16,
+  parameter int unsigned                 Depth     = 32,
+  parameter int unsigned                 OverflowW = 16,
+  parameter logic        [NumErrSrc-1:0] NoJobSrc  = ErrNoJobSrc,
 
   localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
@@ -17,7 +18,7 @@ module vz_integrity_log
   input logic       job_valid_i,
   input fault_rec_t job_rec_i,
 
-  // errors without a job
+  // error events, of which those without a job are taken
   input err_event_t [NumErrSrc-1:0] err_event_i,
 
   // head record and counts
@@ -28,9 +29,34 @@ module vz_integrity_log
   output logic                       push_o
 );
 
-  localparam int unsigned SrcW = $clog2(NumErrSrc);
-  localparam int unsigned LostW = $clog2(NumErrSrc + 2);
+  // inputs of one cycle and the ways that take them together
+  localparam int unsigned NumNoJob = $countones(NoJobSrc);
+  localparam int unsigned NumIn = NumNoJob + 1;
+  localparam int unsigned RankW = $clog2(NumIn + 1);
+  localparam int unsigned LostW = RankW;
+  localparam int unsigned Ways = (NumIn > 2) ? 2 ** $clog2(NumIn) : 2;
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned WayDepth = Depth / Ways;
+  localparam int unsigned WayCountW = $clog2(WayDepth + 1);
+
   localparam logic [CountW-1:0] FullCount = CountW'(Depth);
+
+  // source of the k-th input without a job
+  function automatic int unsigned in_src(input int unsigned k);
+    int unsigned seen;
+    int unsigned src;
+    seen = 0;
+    src  = 0;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      if (NoJobSrc[s]) begin
+        if (seen == k) begin
+          src = s;
+        end
+        seen++;
+      end
+    end
+    return src;
+  endfunction
 
   // fields of a record without a job
   typedef struct packed {
@@ -79,76 +105,27 @@ module vz_integrity_log
   endfunction
 
   // ===========================================================================
-  // Pending slots
+  // Records of the cycle
   // ===========================================================================
 
-  logic                       job_occ_q;
-  fault_rec_t                 job_rec_q;
-  logic       [NumErrSrc-1:0] loose_occ_q;
-  loose_t     [NumErrSrc-1:0] loose_q;
-  logic       [NumErrSrc-1:0] loose_new;
+  // Every record is registered in the cycle of its event and enters the
+  // queue in the next one, the job record first and then the sources in
+  // unit order. The ways take all of them together, so no record waits.
+  logic                      job_valid_q;
+  fault_rec_t                job_rec_q;
+  logic       [NumNoJob-1:0] loose_valid_q;
+  loose_t     [NumNoJob-1:0] loose_q;
+  logic       [   NumIn-1:0] in_valid;
+  fault_rec_t [   NumIn-1:0] in_rec;
 
-  for (genvar s = 0; s < NumErrSrc; s++) begin : g_new
-    assign loose_new[s] = err_event_i[s].valid && !err_event_i[s].has_job;
-  end
-
-  // ===========================================================================
-  // Push selection, job records first
-  // ===========================================================================
-
-  logic                       rr_valid;
-  logic       [     SrcW-1:0] rr_idx;
-  logic                       sel_valid;
-  fault_rec_t                 sel_rec;
-  logic                       full;
-  logic                       fifo_ready;
-  logic       [   CountW-1:0] count_q;
-  logic                       push;
-  logic                       drop;
-  logic                       freed;
-  logic                       job_freed;
-  logic       [NumErrSrc-1:0] loose_freed;
-  logic       [NumErrSrc-1:0] lost;
-
-  vz_integrity_rr #(
-    .Width(NumErrSrc)
-  ) u_rr (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (loose_occ_q),
-    .take_i (freed && !job_occ_q),
-    .valid_o(rr_valid),
-    .idx_o  (rr_idx)
-  );
-
-  assign sel_valid = job_occ_q || rr_valid;
-  assign sel_rec   = job_occ_q ? job_rec_q : loose_record(loose_q[rr_idx], 32'(rr_idx));
-
-  // A record that finds the queue full is dropped even when the head is
-  // popped in the same cycle, so a slot is never held by a full queue.
-  assign full      = (count_q == FullCount);
-  assign push      = sel_valid && !full && fifo_ready;
-  assign drop      = sel_valid && full;
-  assign freed     = push || drop;
-  assign push_o    = freed;
-  assign job_freed = job_occ_q && freed;
-
-  for (genvar s = 0; s < NumErrSrc; s++) begin : g_slot
-    assign loose_freed[s] = freed && !job_occ_q && (rr_idx == SrcW'(s));
-    assign lost[s]        = loose_new[s] && loose_occ_q[s] && !loose_freed[s];
-  end
-
-  // The job slot is loaded at most once per cycle and freed in the next one,
-  // because the queue refuses a push only when full, when it drops, or in the
-  // first cycle after reset, when no job can have faulted yet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_occ_q   <= 1'b0;
-      loose_occ_q <= '0;
+      job_valid_q   <= 1'b0;
+      loose_valid_q <= '0;
     end else begin
-      job_occ_q <= job_valid_i || (job_occ_q && !job_freed);
-      for (int s = 0; s < NumErrSrc; s++) begin
-        loose_occ_q[s] <= loose_new[s] || (loose_occ_q[s] && !loose_freed[s]);
+      job_valid_q <= job_valid_i;
+      for (int k = 0; k < NumNoJob; k++) begin
+        loose_valid_q[k] <= err_event_i[in_src(k)].valid && !err_event_i[in_src(k)].has_job;
       end
     end
   end
@@ -157,55 +134,94 @@ module vz_integrity_log
     if (job_valid_i) begin
       job_rec_q <= job_rec_i;
     end
-    for (int s = 0; s < NumErrSrc; s++) begin
-      if (loose_new[s] && (!loose_occ_q[s] || loose_freed[s])) begin
-        loose_q[s] <= '{
-          queue_num: err_event_i[s].queue,
-          cause: err_event_i[s].cause,
-          step: err_event_i[s].step,
-          limb: err_event_i[s].limb,
-          detail: err_event_i[s].detail
+    for (int k = 0; k < NumNoJob; k++) begin
+      if (err_event_i[in_src(k)].valid) begin
+        loose_q[k] <= '{
+          queue_num: err_event_i[in_src(k)].queue,
+          cause: err_event_i[in_src(k)].cause,
+          step: err_event_i[in_src(k)].step,
+          limb: err_event_i[in_src(k)].limb,
+          detail: err_event_i[in_src(k)].detail
         };
       end
     end
   end
 
+  assign in_valid[0] = job_valid_q;
+  assign in_rec[0]   = job_rec_q;
+
+  for (genvar k = 0; k < NumNoJob; k++) begin : g_in
+    assign in_valid[k+1] = loose_valid_q[k];
+    assign in_rec[k+1]   = loose_record(loose_q[k], in_src(k));
+  end
+
   // ===========================================================================
-  // Record queue
+  // Push into the ways
   // ===========================================================================
 
-  // Records alternate between two FIFOs, so the record behind the head is
-  // always at the other FIFO's output, and neither array exceeds the
-  // 4,096-bit limit of the synthesis flow.
-  localparam int unsigned FifoDepth = Depth / 2;
-  localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
+  // Records go to the ways in turn, so the record behind the head is
+  // always at the next way's output.
+  logic                                   pop;
+  logic       [  WayW-1:0]                wr_way_q;
+  logic       [  WayW-1:0]                rd_way_q;
+  logic       [CountW-1:0]                count_q;
+  logic       [CountW-1:0]                room;
+  logic       [ NumIn-1:0]                keep;
+  logic       [ NumIn-1:0][    RankW-1:0] rank;
+  logic       [ RankW-1:0]                num_valid;
+  logic       [ RankW-1:0]                num_keep;
+  logic       [  Ways-1:0]                way_wr;
+  fault_rec_t [  Ways-1:0]                way_data;
+  logic       [  Ways-1:0]                way_ready;
+  logic       [  Ways-1:0]                way_valid;
+  fault_rec_t [  Ways-1:0]                way_out;
+  logic       [  Ways-1:0][WayCountW-1:0] way_count;
 
-  logic                             pop;
-  logic                             wr_sel_q;
-  logic                             rd_sel_q;
-  logic       [1:0]                 fifo_in_ready;
-  logic       [1:0]                 fifo_out_valid;
-  fault_rec_t [1:0]                 fifo_out;
-  logic       [1:0][FifoCountW-1:0] fifo_count;
+  // A record that finds the queue full is dropped even when the head is
+  // popped in the same cycle, so the room is known from flops alone.
+  assign room = FullCount - count_q;
 
-  assign pop        = pop_i && (count_q != '0);
-  assign fifo_ready = fifo_in_ready[wr_sel_q];
+  always_comb begin
+    num_valid = '0;
+    num_keep  = '0;
+    for (int k = 0; k < NumIn; k++) begin
+      rank[k]   = num_valid;
+      keep[k]   = in_valid[k] && (CountW'(num_valid) < room);
+      num_valid = num_valid + RankW'(in_valid[k]);
+      num_keep  = num_keep + RankW'(keep[k]);
+    end
+  end
 
-  for (genvar f = 0; f < 2; f++) begin : g_fifo
+  always_comb begin
+    way_wr   = '0;
+    way_data = '0;
+    for (int b = 0; b < Ways; b++) begin
+      for (int k = 0; k < NumIn; k++) begin
+        if (keep[k] && (WayW'(wr_way_q + WayW'(rank[k])) == WayW'(b))) begin
+          way_wr[b]   = 1'b1;
+          way_data[b] = way_data[b] | in_rec[k];
+        end
+      end
+    end
+  end
+
+  assign pop = pop_i && (count_q != '0);
+
+  for (genvar b = 0; b < Ways; b++) begin : g_way
     vz_fifo #(
-      .Depth (FifoDepth),
+      .Depth (WayDepth),
       .data_t(fault_rec_t)
-    ) u_fifo (
+    ) u_way (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (sel_valid && !full && (wr_sel_q == 1'(f))),
-      .in_ready_o (fifo_in_ready[f]),
-      .in_data_i  (sel_rec),
-      .out_valid_o(fifo_out_valid[f]),
-      .out_ready_i(pop && (rd_sel_q == 1'(f))),
-      .out_data_o (fifo_out[f]),
-      .count_o    (fifo_count[f])
+      .in_valid_i (way_wr[b]),
+      .in_ready_o (way_ready[b]),
+      .in_data_i  (way_data[b]),
+      .out_valid_o(way_valid[b]),
+      .out_ready_i(pop && (rd_way_q == WayW'(b))),
+      .out_data_o (way_out[b]),
+      .count_o    (way_count[b])
     );
   end
 
@@ -215,35 +231,40 @@ module vz_integrity_log
 
   // The read path takes head and count from flops, so they are loaded with
   // the queue's state after this edge. The pop arrives late from the APB
-  // request and only selects between two values built from earlier signals.
+  // request and only selects between values built from earlier signals.
+  logic       [CountW-1:0] count_pushed;
   logic       [CountW-1:0] count_next;
+  fault_rec_t              first_rec;
   fault_rec_t              head_q;
   fault_rec_t              head_pushed;
   fault_rec_t              head_kept;
   fault_rec_t              head_popped;
 
-  assign head_pushed = push ? sel_rec : '0;
-  assign head_kept   = (count_q != '0) ? head_q : head_pushed;
-  assign head_popped = (count_q > CountW'(1)) ? fifo_out[!rd_sel_q] : head_pushed;
-
+  // the first record of the cycle is never dropped while the queue is short
   always_comb begin
-    count_next = count_q;
-    if (push && !pop) begin
-      count_next = count_q + 1'b1;
-    end else if (pop && !push) begin
-      count_next = count_q - 1'b1;
+    first_rec = '0;
+    for (int k = NumIn - 1; k >= 0; k--) begin
+      if (in_valid[k]) begin
+        first_rec = in_rec[k];
+      end
     end
   end
 
+  assign head_pushed  = first_rec;
+  assign head_kept    = (count_q != '0) ? head_q : head_pushed;
+  assign head_popped  = (count_q > CountW'(1)) ? way_out[WayW'(rd_way_q + 1'b1)] : head_pushed;
+  assign count_pushed = count_q + CountW'(num_keep);
+  assign count_next   = pop ? count_pushed - 1'b1 : count_pushed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_sel_q <= 1'b0;
-      rd_sel_q <= 1'b0;
+      wr_way_q <= '0;
+      rd_way_q <= '0;
       count_q  <= '0;
       head_q   <= '0;
     end else begin
-      wr_sel_q <= wr_sel_q ^ push;
-      rd_sel_q <= rd_sel_q ^ pop;
+      wr_way_q <= wr_way_q + WayW'(num_keep);
+      rd_way_q <= rd_way_q + WayW'(pop);
       count_q  <= count_next;
       head_q   <= pop ? head_popped : head_kept;
     end
@@ -251,6 +272,7 @@ module vz_integrity_log
 
   assign head_o  = head_q;
   assign count_o = count_q;
+  assign push_o  = |in_valid;
 
   // ===========================================================================
   // Dropped records
@@ -258,12 +280,7 @@ module vz_integrity_log
 
   logic [LostW-1:0] lost_count;
 
-  always_comb begin
-    lost_count = LostW'(drop);
-    for (int s = 0; s < NumErrSrc; s++) begin
-      lost_count = lost_count + LostW'(lost[s]);
-    end
-  end
+  assign lost_count = LostW'(num_valid - num_keep);
 
   // The count is loaded with its next value, so a drop shows in the cycle
   // after its edge as the queue does. Only the low bits add the late count,
@@ -307,8 +324,12 @@ module vz_integrity_log
 
 `ifndef SYNTHESIS
   // verilog_format: off
-  if ((Depth < 2) || (Depth % 2 != 0)) begin : gen_depth_check
-    $error("vz_integrity_log: Depth must be even and at least 2");
+  if ((Depth < Ways) || (Depth % Ways != 0)) begin : gen_depth_check
+    $error("vz_integrity_log: Depth must be a multiple of the way count");
+  end
+
+  if (NumNoJob < 1) begin : gen_source_check
+    $error("vz_integrity_log: NoJobSrc must name a source");
   end
 
   if (OverflowW <= LostW) begin : gen_overflow_check
@@ -318,23 +339,31 @@ module vz_integrity_log
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  a_job_slot_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_valid_i |-> !job_occ_q || job_freed);
+  for (genvar s = 0; s < NumErrSrc; s++) begin : g_src_check
+    if (!NoJobSrc[s]) begin : g_job_only
+      a_job_only_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        err_event_i[s].valid |-> err_event_i[s].has_job);
+    end
+  end
 
-  a_push_not_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> (count_q < FullCount));
+  for (genvar b = 0; b < Ways; b++) begin : g_way_check
+    a_way_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      way_wr[b] |-> way_ready[b]);
+
+    // the way k places after the head holds the records k, k + Ways, ...
+    a_ways_in_turn: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(way_count[WayW'(rd_way_q + WayW'(b))]) ==
+        (32'(count_q) + Ways - 1 - b) / Ways);
+  end
+
+  a_keep_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(count_q) + 32'(num_keep) <= Depth);
 
   a_drop_only_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drop |-> full && !push);
+    (num_keep != num_valid) |-> (count_pushed == FullCount));
 
-  // the head FIFO holds the same number of records as the other or one more
-  a_fifos_alternate: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (fifo_count[rd_sel_q] == fifo_count[!rd_sel_q]) ||
-    (fifo_count[rd_sel_q] == fifo_count[!rd_sel_q] + 1'b1));
-
-  a_state_matches_fifos: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (count_o == CountW'(fifo_count[0]) + CountW'(fifo_count[1])) &&
-    (head_o == (fifo_out_valid[rd_sel_q] ? fifo_out[rd_sel_q] : '0)));
+  a_head_matches_ways: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_o == (way_valid[rd_way_q] ? way_out[rd_way_q] : '0));
 
   a_head_zero_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (count_q == '0) |-> (head_q == '0));
@@ -345,7 +374,7 @@ module vz_integrity_log
       (overflow_next == '1) : (overflow_next == overflow_q + OverflowW'(lost_count)));
 
   a_inputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({job_valid_i, pop_i, loose_new}));
+    !$isunknown({job_valid_i, pop_i, in_valid}));
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

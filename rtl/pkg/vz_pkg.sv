@@ -251,6 +251,9 @@ package vz_pkg;
   localparam int unsigned ErrAut    = 6;
   localparam int unsigned ErrBcu    = 7;
 
+  // sources that raise errors without a job
+  localparam logic [NumErrSrc-1:0] ErrNoJobSrc = NumErrSrc'((1 << ErrCmd) | (1 << ErrSpad));
+
   // correctable ECC sources
   localparam int unsigned NumEccSrc = 4;
   localparam int unsigned EccSpad   = 0;

@@ -338,7 +338,7 @@ module fv_integrity
         if ($urandom_range(99) < 2) begin
           pick                   = $urandom_range(SimJobs - 1);
           err_event_i[s].valid   = 1'b1;
-          err_event_i[s].has_job = ($urandom_range(9) != 0);
+          err_event_i[s].has_job = !ErrNoJobSrc[s] || ($urandom_range(9) != 0);
           err_event_i[s].job     = JobW'(pick);
           err_event_i[s].attempt = ($urandom_range(3) == 0) ? AttemptW'($urandom) : sim_att[pick];
           err_event_i[s].queue   = QueueW'($urandom);
@@ -423,6 +423,12 @@ module fv_integrity
     !rst_ni || !start_j || ((!in_use_q || retry_pend_q) && (job_start_i.attempt == att_q + 1'b1)));
   f_close_live: assume property (@(posedge clk_i)
     !rst_ni || !close_j || (live_q && !closed_q && !start_j && (close_req_i.attempt == att_q)));
+
+  // units: only the command processor and the scratchpad raise errors without a job
+  for (genvar s = 0; s < NumErrSrc; s++) begin : g_no_job_src
+    f_no_job_src: assume property (@(posedge clk_i)
+      !rst_ni || !err_event_i[s].valid || err_event_i[s].has_job || ErrNoJobSrc[s]);
+  end
 
   // Units: work taken before the mask was seen may still raise busy in the
   // cycle the mask rises, but a unit never takes new work of a masked entry.

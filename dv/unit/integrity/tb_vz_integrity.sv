@@ -112,9 +112,7 @@ module tb_vz_integrity;
   fault_rec_t m_job_rec;
   logic [NumErrSrc-1:0] m_loose_occ;
   fault_rec_t m_loose_rec[NumErrSrc];
-  int m_loose_ptr;
   fault_rec_t m_fifo[$];
-  logic m_fifo_ready;
   logic [NumJobs-1:0] m_busy_prev;
 
   // counters: registered input, registered increment, count, except the
@@ -167,9 +165,7 @@ module tb_vz_integrity;
     m_job_occ   = 1'b0;
     m_job_rec   = '0;
     m_loose_occ = '0;
-    m_loose_ptr = 0;
     m_fifo.delete();
-    m_fifo_ready = 1'b0;
     m_busy_prev  = '0;
     m_ecc_a      = 0;
     m_ecc_inc    = 0;
@@ -198,13 +194,8 @@ module tb_vz_integrity;
     mrec_t                    err_rec    [NumJobs];
     logic       [NumJobs-1:0] busy_any;
     logic                     close_ok;
-    logic                     sel;
-    logic                     sel_job;
-    int                       sel_src;
-    fault_rec_t               sel_rec;
-    logic                     full;
-    logic                     pushed;
-    logic                     dropped;
+    fault_rec_t               entering   [$];
+    int                       room;
     int                       lost;
     int                       pick;
     logic                     found;
@@ -262,28 +253,15 @@ module tb_vz_integrity;
       n_crsp = '{valid: 1'b1, job: creq.job, ok: close_ok};
     end
 
-    // record queue input: the job record first, then sources in rotation
-    sel     = 1'b0;
-    sel_job = 1'b0;
-    sel_src = 0;
-    sel_rec = '0;
-    if (m_job_occ) begin
-      sel     = 1'b1;
-      sel_job = 1'b1;
-      sel_rec = m_job_rec;
-    end else begin
-      for (int i = 0; i < NumErrSrc; i++) begin
-        automatic int s = (m_loose_ptr + i) % NumErrSrc;
-        if (!sel && m_loose_occ[s]) begin
-          sel     = 1'b1;
-          sel_src = s;
-          sel_rec = m_loose_rec[s];
-        end
-      end
+    // records of the last cycle enter together, the job record first and
+    // then the sources in order, with the room left before this cycle's pop
+    entering.delete();
+    if (m_job_occ) entering.push_back(m_job_rec);
+    for (int s = 0; s < NumErrSrc; s++) begin
+      if (m_loose_occ[s]) entering.push_back(m_loose_rec[s]);
     end
-    full    = (m_fifo.size() == LogDepth);
-    pushed  = sel && !full && m_fifo_ready;
-    dropped = sel && full;
+    room = LogDepth - m_fifo.size();
+    lost = (entering.size() > room) ? entering.size() - room : 0;
 
     // outcome of last cycle's pick, built from the entry table as it is now
     n_retry = '0;
@@ -397,55 +375,36 @@ module tb_vz_integrity;
       end
     end
 
-    // pending records without a job
-    lost = dropped ? 1 : 0;
+    // records of this cycle
+    m_job_occ = n_fault.valid;
+    m_job_rec = rec;
     for (int s = 0; s < NumErrSrc; s++) begin
-      automatic logic freed_here;
-      freed_here = (pushed || dropped) && !sel_job && (sel_src == s) && m_loose_occ[s];
-      if (ev[s].valid && !ev[s].has_job) begin
-        if (m_loose_occ[s] && !freed_here) begin
-          lost++;
-        end else begin
-          fault_rec_t r;
-          r        = '0;
-          r.cause  = ev[s].cause;
-          r.unit   = 4'(s + 1);
-          r.step   = ev[s].step;
-          r.limb   = ev[s].limb;
-          r.detail = ev[s].detail;
-          if (is_queue_err(ev[s].cause)) begin
-            r.queue      = ev[s].queue;
-            r.ring_index = ev[s].detail[15:0];
-          end
-          m_loose_rec[s] = r;
-          m_loose_occ[s] = 1'b1;
+      m_loose_occ[s] = ev[s].valid && !ev[s].has_job;
+      if (m_loose_occ[s]) begin
+        fault_rec_t r;
+        r        = '0;
+        r.cause  = ev[s].cause;
+        r.unit   = 4'(s + 1);
+        r.step   = ev[s].step;
+        r.limb   = ev[s].limb;
+        r.detail = ev[s].detail;
+        if (is_queue_err(ev[s].cause)) begin
+          r.queue      = ev[s].queue;
+          r.ring_index = ev[s].detail[15:0];
         end
-      end else if (freed_here) begin
-        m_loose_occ[s] = 1'b0;
+        m_loose_rec[s] = r;
       end
-    end
-    if ((pushed || dropped) && !sel_job) begin
-      m_loose_ptr = (sel_src + 1) % NumErrSrc;
-    end
-
-    // job record slot
-    if (n_fault.valid) begin
-      m_job_occ = 1'b1;
-      m_job_rec = rec;
-    end else if (pushed || dropped) begin
-      m_job_occ = m_job_occ && !sel_job;
     end
 
     // record queue, shown from the cycle after the edge
     if (pop && (m_fifo.size() != 0)) begin
       void'(m_fifo.pop_front());
     end
-    if (pushed) begin
-      m_fifo.push_back(sel_rec);
+    for (int i = 0; i < entering.size() - lost; i++) begin
+      m_fifo.push_back(entering[i]);
     end
-    m_fifo_ready = (m_fifo.size() != LogDepth);
-    x_head       = (m_fifo.size() != 0) ? m_fifo[0] : '0;
-    x_count      = m_fifo.size();
+    x_head  = (m_fifo.size() != 0) ? m_fifo[0] : '0;
+    x_count = m_fifo.size();
 
     // counters
     ecc_in       = 0;
@@ -1091,16 +1050,15 @@ module tb_vz_integrity;
                 "push meeting a full queue is dropped");
     drain_records();
     ticks(2);
-    // three sources in one cycle, a queue error among them
+    // both sources in one cycle, a queue error among them
     loose_event(ErrCmd, 13, 6, 32'h0000_0123);
     loose_event(ErrSpad, 19, 0, 32'h4444);
-    loose_event(ErrNtt, 7, 0, 32'h5555);
     tick();
     ticks(8);
-    expect_true(status.fault_count == 6'd3 && status.fault_overflow == 16'd9,
+    expect_true(status.fault_count == 6'd2 && status.fault_overflow == 16'd9,
                 "simultaneous records all kept");
     found_queue_err = 1'b0;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 2; i++) begin
       if (status.fault_head.cause == 8'd13 && status.fault_head.queue == 4'd6 &&
           status.fault_head.ring_index == 16'h0123 && status.fault_head.unit == 4'd1) begin
         found_queue_err = 1'b1;
@@ -1110,20 +1068,90 @@ module tb_vz_integrity;
       tick();
     end
     expect_true(found_queue_err, "queue error record");
-    // a source raising again while its record still waits loses one
+    // both sources again in the next cycle
     loose_event(ErrCmd, 21, 2, 32'h0000_0077);
-    loose_event(ErrLoad, 21, 3, 32'h0000_0078);
     loose_event(ErrSpad, 19, 0, 32'h0000_0079);
     tick();
     loose_event(ErrCmd, 21, 2, 32'h0000_0080);
-    loose_event(ErrLoad, 21, 3, 32'h0000_0081);
     loose_event(ErrSpad, 19, 0, 32'h0000_0082);
     tick();
     ticks(8);
-    expect_true(32'(status.fault_count) + 32'(status.fault_overflow) == 32'd6 + 32'd9,
-                "every record kept or counted");
-    expect_true(status.fault_overflow > 16'd9, "held source loses a record");
+    expect_true(status.fault_count == 6'd4 && status.fault_overflow == 16'd9,
+                "records of consecutive cycles all kept");
     drain_records();
+    end_scenario();
+  endtask
+
+  // Records without a job raised on every cycle while job records of a
+  // burst of faults and the other source enter beside them. None waits, so
+  // each arrives in order and nothing is dropped short of a full queue.
+  task automatic scen_record_burst();
+    fault_rec_t got;
+    int         jobs;
+    int         waited;
+    int         next_cmd;
+    int         next_spad;
+    int         seen_jobs;
+    int         seen_cmd;
+    int         seen_spad;
+    bit         in_order;
+    begin_scenario("records of every cycle beside job records");
+    do_reset();
+    set_regs(0, 1000, 100);
+    ticks(2);
+    jobs = 6;
+    for (int j = 0; j < jobs; j++) begin
+      start_job(j, 1, 0);
+      tick();
+    end
+    for (int j = 0; j < jobs; j++) begin
+      job_event(ErrNtt, j, 1, 2, 3, j);
+      tick();
+    end
+
+    // the faults retire one per cycle once the entries drain
+    for (int i = 0; i < 14; i++) begin
+      loose_event(ErrCmd, 21, i % NumQueues, 32'h0000_0500 + i);
+      if (i % 3 != 1) loose_event(ErrSpad, 19, 0, 32'h0000_0600 + i);
+      tick();
+    end
+    ticks(8);
+    expect_true(status.fault_overflow == 16'd0, "no record dropped");
+    expect_true(32'(status.fault_count) == 32'(jobs) + 14 + 9,
+                $sformatf("records held: %0d", status.fault_count));
+
+    // each source in its own order, queue errors carry their queue
+    in_order  = 1'b1;
+    next_cmd  = 0;
+    next_spad = 0;
+    seen_jobs = 0;
+    seen_cmd  = 0;
+    seen_spad = 0;
+    waited    = 0;
+    while ((status.fault_count != 0) && (waited < 200)) begin
+      got = status.fault_head;
+      if (got.has_job) begin
+        seen_jobs++;
+      end else if (got.unit == 4'(UnitCmd)) begin
+        in_order &= (got.detail == 64'(32'h0000_0500 + next_cmd)) &&
+                    (got.queue == 4'(next_cmd % NumQueues));
+        next_cmd++;
+        seen_cmd++;
+      end else begin
+        while (next_spad % 3 == 1) next_spad++;
+        in_order &= (got.detail == 64'(32'h0000_0600 + next_spad));
+        next_spad++;
+        seen_spad++;
+      end
+      pop = 1'b1;
+      tick();
+      tick();
+      waited++;
+    end
+    expect_true(in_order, "records of each source in order");
+    expect_true(seen_jobs == jobs && seen_cmd == 14 && seen_spad == 9,
+                $sformatf("records seen: %0d job, %0d queue, %0d scrub", seen_jobs, seen_cmd,
+                          seen_spad));
     end_scenario();
   endtask
 
@@ -1517,7 +1545,7 @@ module tb_vz_integrity;
                   $urandom_range(0, 127));
       end else if (r < 5) begin
         job_event(s, $urandom_range(0, NumJobs - 1), $urandom_range(0, 15), $urandom_range(1, 22));
-      end else if (r < 6) begin
+      end else if ((r < 6) && ErrNoJobSrc[s]) begin
         loose_event(s, ($urandom_range(0, 1) != 0) ? 19 : 21, $urandom_range(0, 15), $urandom());
       end
     end
@@ -1628,6 +1656,7 @@ module tb_vz_integrity;
     if (selected("b_withheld")) scen_b_withheld();
     if (selected("overflow")) scen_overflow();
     if (selected("queue_edge")) scen_queue_edge();
+    if (selected("record_burst")) scen_record_burst();
     if (selected("counters")) scen_counters();
     if (selected("parallel")) scen_parallel();
     if (selected("close")) scen_close();
