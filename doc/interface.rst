@@ -224,10 +224,7 @@ The global registers are listed below.
      - RO
      - 0x0
      - [5:0] records in the fault-record queue, [31:16] records dropped
-       because the queue was full (saturating, cleared only by reset).
-       [31:16] also counts, from the next cycle, a record without a job
-       that a unit raises while its previous record still waits to enter
-       the queue, and such a lost record does not set IRQ_STATUS.FAULT.
+       because the queue was full (saturating, cleared only by reset)
    * - 0x044
      - FAULT_POP
      - WO
@@ -1747,16 +1744,18 @@ uncorrected error (cause WATCHDOG).
 Fault records
 -------------
 
-The fault-record queue holds 32 records and takes at most one record per
-cycle. A record is made for every job whose fault is decided (section
-`Abort, fence and retry`_), every queue error and every block error. A
-record that finds the queue full is dropped, even if FAULT_POP removes the
+The fault-record queue holds 32 records. A record is made for every job
+whose fault is decided (section `Abort, fence and retry`_), every queue
+error and every block error. Every record made in a cycle enters the queue
+in the next cycle, so records never wait for each other. Records that enter
+in the same cycle take the order job record, descriptor error, scrub error,
+completion write error.
+A record that finds the queue full is dropped, even if FAULT_POP removes the
 head in the same cycle, and it is counted in FAULT_COUNT and sets
-IRQ_STATUS.FAULT like a stored record. A unit holds one record without a
-job until the queue takes or drops it, and a record that the unit raises
-while that one still waits is lost and counted in FAULT_COUNT without
-setting IRQ_STATUS.FAULT. A FAULT_POP write to an empty queue has no
-effect, even if a record enters the queue in the same cycle.
+IRQ_STATUS.FAULT like a stored record. Of the records of one cycle that meet
+fewer free places than their number, the first in that order are stored.
+A FAULT_POP write to an empty queue has no effect, even if a record enters
+the queue in the same cycle.
 
 FAULT_REC0 to FAULT_REC4 show words 0 to 4 of the head record, and all
 five read zero while the queue is empty. The words are listed below.
@@ -2237,7 +2236,12 @@ Errors
 ------
 
 Each unit drives one ``err_event_t`` port and reports only the first error of
-each job attempt; errors without a job clear ``has_job``. Events whose
+each job attempt; errors without a job clear ``has_job``. Only the command
+processor and the scratchpad raise errors without a job. The command
+processor drives two ports, one for descriptor errors (DESC_CHECKSUM,
+DESC_READ) and one for completion write errors (CPL_WRITE), because the two
+can occur in the same cycle. The scratchpad's port carries its scrub double
+errors. Events whose
 attempt is not the entry's current attempt are dropped by the integrity unit.
 A unit whose modulus lookup returns ``ded`` raises MOD_DED for the job of
 that limb, with the modulus index in DETAIL bits 5:0. The DETAIL of load

@@ -151,7 +151,8 @@ endmodule
 module vz_cov_fault_log (
   input logic clk_i,
   input logic rst_ni,
-  input logic drop_i
+  input logic drop_i,
+  input logic burst_i
 );
 
   default clocking @(posedge clk_i);
@@ -161,6 +162,7 @@ module vz_cov_fault_log (
 
   // verilog_format: off
   c_fault_queue_full: cover property (drop_i);
+  c_fault_queue_burst: cover property (burst_i);
   // verilog_format: on
 
 endmodule
@@ -782,9 +784,10 @@ bind vz_cmd vz_cov_cmd u_cov_cmd (
 );
 
 bind vz_integrity_log vz_cov_fault_log u_cov_fault_log (
-  .clk_i (clk_i),
-  .rst_ni(rst_ni),
-  .drop_i(drop)
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .drop_i (num_keep != num_valid),
+  .burst_i(num_keep > 2'd1)
 );
 
 bind vz_load vz_cov_load_step u_cov_load_step (

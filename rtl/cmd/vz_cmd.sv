@@ -59,7 +59,8 @@ module vz_cmd
   input  job_fault_t                        job_fault_i,
   output logic        [NumJobs-1:0]         job_active_o,
   output logic        [NumJobs-1:0]         job_progress_o,
-  output err_event_t                        err_event_o,
+  output err_event_t                        desc_err_o,
+  output err_event_t                        cpl_err_o,
   output logic        [7:0]                 ecc_corr_o
 );
 
@@ -84,7 +85,6 @@ module vz_cmd
   job_ev_t                                  fetch_stuck;
   step_info_wr_t                            info_wr;
   queue_stop_t                              desc_stop;
-  err_event_t                               desc_err;
 
   // job table
   logic        [NumJobs-1:0]                free;
@@ -113,7 +113,6 @@ module vz_cmd
   cpl_info_t   [NumJobs-1:0]                cpl_info;
   retire_t                                  retire;
   queue_stop_t                              cpl_stop;
-  err_event_t                               cpl_err;
 
   // step buffer
   logic                                     sb_wr_en;
@@ -201,7 +200,7 @@ module vz_cmd
     .stuck_o           (fetch_stuck),
     .info_wr_o         (info_wr),
     .stop_o            (desc_stop),
-    .err_o             (desc_err),
+    .err_o             (desc_err_o),
     .desc_req_o        (desc_req_o),
     .desc_req_ready_i  (desc_req_ready_i),
     .desc_beat_i       (desc_beat_i),
@@ -343,38 +342,8 @@ module vz_cmd
     .cpl_req_ready_i (cpl_req_ready_i),
     .cpl_rsp_i       (cpl_rsp_i),
     .stop_o          (cpl_stop),
-    .err_o           (cpl_err)
+    .err_o           (cpl_err_o)
   );
-
-  // ===========================================================================
-  // Queue error events
-  // ===========================================================================
-
-  // both sources are single pulses, a collision holds one for a cycle
-  err_event_t err_q;
-  err_event_t err_hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q      <= '0;
-      err_hold_q <= '0;
-    end else begin
-      err_q.valid      <= 1'b0;
-      err_hold_q.valid <= 1'b0;
-      if (err_hold_q.valid) begin
-        err_q <= err_hold_q;
-        if (desc_err.valid) err_hold_q <= desc_err;
-        if (cpl_err.valid) err_hold_q <= cpl_err;
-      end else if (desc_err.valid) begin
-        err_q <= desc_err;
-        if (cpl_err.valid) err_hold_q <= cpl_err;
-      end else if (cpl_err.valid) begin
-        err_q <= cpl_err;
-      end
-    end
-  end
-
-  assign err_event_o = err_q;
 
   // ===========================================================================
   // Assertions
@@ -385,11 +354,11 @@ module vz_cmd
   // the assertions sample the reset, which is not a synchronous use
   /* verilator lint_off SYNCASYNCNET */
 
-  a_err_no_loss: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(err_hold_q.valid && desc_err.valid && cpl_err.valid));
+  a_desc_err_no_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_err_o.valid |-> !desc_err_o.has_job);
 
-  a_err_no_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    err_event_o.valid |-> !err_event_o.has_job);
+  a_cpl_err_no_job: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cpl_err_o.valid |-> !cpl_err_o.has_job);
 
   /* verilator lint_on SYNCASYNCNET */
   // verilog_format: on

@@ -69,21 +69,6 @@ module vz_integrity
     };
   endfunction
 
-  function automatic logic [3:0] src_unit(input int unsigned src);
-    unit_e unit;
-    case (src)
-      ErrCmd:   unit = UnitCmd;
-      ErrLoad:  unit = UnitLoad;
-      ErrStore: unit = UnitStore;
-      ErrSpad:  unit = UnitSpad;
-      ErrNtt:   unit = UnitNtt;
-      ErrVmu:   unit = UnitVmu;
-      ErrAut:   unit = UnitAut;
-      ErrBcu:   unit = UnitBcu;
-      default:  unit = UnitNone;
-    endcase
-    return unit;
-  endfunction
 
   function automatic logic ded_cause(input logic [7:0] cause);
     return (cause == 8'(CauseSpadDed)) || (cause == 8'(CauseSeedDed)) ||
@@ -167,7 +152,7 @@ module vz_integrity
           new_err[j] = 1'b1;
           first_rec[j] = '{
             cause: err_event_i[s].cause,
-            unit: src_unit(s),
+            unit: vz_err_unit(s),
             step: err_event_i[s].step,
             limb: err_event_i[s].limb,
             detail: err_event_i[s].detail

@@ -67,21 +67,6 @@ module vz_integrity_log
     logic [63:0]       detail;
   } loose_t;
 
-  function automatic logic [3:0] src_unit(input int unsigned src);
-    unit_e unit;
-    case (src)
-      ErrCmd:   unit = UnitCmd;
-      ErrLoad:  unit = UnitLoad;
-      ErrStore: unit = UnitStore;
-      ErrSpad:  unit = UnitSpad;
-      ErrNtt:   unit = UnitNtt;
-      ErrVmu:   unit = UnitVmu;
-      ErrAut:   unit = UnitAut;
-      ErrBcu:   unit = UnitBcu;
-      default:  unit = UnitNone;
-    endcase
-    return unit;
-  endfunction
 
   // queue errors name their queue and carry the ring index in the detail
   function automatic logic queue_cause(input logic [7:0] cause);
@@ -93,7 +78,7 @@ module vz_integrity_log
     fault_rec_t rec;
     rec        = '0;
     rec.cause  = loose.cause;
-    rec.unit   = src_unit(src);
+    rec.unit   = vz_err_unit(src);
     rec.step   = loose.step;
     rec.limb   = loose.limb;
     rec.detail = loose.detail;
@@ -110,7 +95,7 @@ module vz_integrity_log
 
   // Every record is registered in the cycle of its event and enters the
   // queue in the next one, the job record first and then the sources in
-  // unit order. The ways take all of them together, so no record waits.
+  // index order. The ways take all of them together, so no record waits.
   logic                      job_valid_q;
   fault_rec_t                job_rec_q;
   logic       [NumNoJob-1:0] loose_valid_q;

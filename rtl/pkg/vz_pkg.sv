@@ -241,7 +241,7 @@ package vz_pkg;
   localparam int unsigned ExecBcu   = 5;
 
   // error sources into the integrity unit
-  localparam int unsigned NumErrSrc = 8;
+  localparam int unsigned NumErrSrc = 9;
   localparam int unsigned ErrCmd    = 0;
   localparam int unsigned ErrLoad   = 1;
   localparam int unsigned ErrStore  = 2;
@@ -250,9 +250,11 @@ package vz_pkg;
   localparam int unsigned ErrVmu    = 5;
   localparam int unsigned ErrAut    = 6;
   localparam int unsigned ErrBcu    = 7;
+  localparam int unsigned ErrCpl    = 8;
 
   // sources that raise errors without a job
-  localparam logic [NumErrSrc-1:0] ErrNoJobSrc = NumErrSrc'((1 << ErrCmd) | (1 << ErrSpad));
+  localparam logic [NumErrSrc-1:0] ErrNoJobSrc =
+    NumErrSrc'((1 << ErrCmd) | (1 << ErrSpad) | (1 << ErrCpl));
 
   // correctable ECC sources
   localparam int unsigned NumEccSrc = 4;
@@ -767,6 +769,23 @@ package vz_pkg;
   // ===========================================================================
 
   // scratchpad skew on a region-relative word address
+  // unit named in the records of an error source
+  function automatic logic [3:0] vz_err_unit(input int unsigned src);
+    unit_e unit;
+    case (src)
+      ErrCmd, ErrCpl: unit = UnitCmd;
+      ErrLoad:        unit = UnitLoad;
+      ErrStore:       unit = UnitStore;
+      ErrSpad:        unit = UnitSpad;
+      ErrNtt:         unit = UnitNtt;
+      ErrVmu:         unit = UnitVmu;
+      ErrAut:         unit = UnitAut;
+      ErrBcu:         unit = UnitBcu;
+      default:        unit = UnitNone;
+    endcase
+    return unit;
+  endfunction
+
   function automatic logic [BankW-1:0] vz_skew_bank(input logic [RelAddrW-1:0] rel);
     logic odd_par;
     logic even_par;

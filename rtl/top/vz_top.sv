@@ -204,7 +204,8 @@ module vz_top
     .job_fault_i      (job_fault),
     .job_active_o     (job_active),
     .job_progress_o   (job_progress),
-    .err_event_o      (err_event[ErrCmd]),
+    .desc_err_o       (err_event[ErrCmd]),
+    .cpl_err_o        (err_event[ErrCpl]),
     .ecc_corr_o       (ecc_corr[EccMod])
   );
 

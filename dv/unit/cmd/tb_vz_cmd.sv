@@ -100,7 +100,8 @@ module tb_vz_cmd;
   job_fault_t                        job_fault;
   logic        [NumJobs-1:0]         job_active;
   logic        [NumJobs-1:0]         job_progress;
-  err_event_t                        err_event;
+  err_event_t                        desc_err;
+  err_event_t                        cpl_err;
   logic        [7:0]                 ecc_corr;
 
   vz_cmd #(
@@ -143,7 +144,8 @@ module tb_vz_cmd;
     .job_fault_i       (job_fault),
     .job_active_o      (job_active),
     .job_progress_o    (job_progress),
-    .err_event_o       (err_event),
+    .desc_err_o        (desc_err),
+    .cpl_err_o         (cpl_err),
     .ecc_corr_o        (ecc_corr)
   );
 
@@ -738,31 +740,32 @@ module tb_vz_cmd;
         end
       end
 
-      // queue errors become fault records without a job
-      if (err_event.valid) begin
-        fault_rec_t r;
-        check(!err_event.has_job, "command processor events carry no job");
-        if (exp_err.size() > 0) begin
-          exp_err_t e;
-          e = exp_err.pop_front();
-          check(
-            int'(err_event.queue) == e.queue && err_event.cause == e.cause &&
-                err_event.detail == 64'(e.detail),
-            $sformatf(
-            "queue event q%0d cause %0d detail %0d",
-            err_event.queue,
-            err_event.cause,
-            err_event.detail
-            ));
-        end else begin
-          check(1'b0, $sformatf("unexpected queue event cause %0d", err_event.cause));
+      // queue errors become fault records without a job, both ports in one cycle
+      for (int p = 0; p < 2; p++) begin
+        err_event_t ev;
+        ev = (p == 0) ? desc_err : cpl_err;
+        if (ev.valid) begin
+          fault_rec_t r;
+          check(!ev.has_job, "command processor events carry no job");
+          check((ev.cause == CauseCplWrite) == (p == 1),
+                $sformatf("queue event cause %0d on the %s port", ev.cause,
+                          (p == 0) ? "descriptor" : "completion"));
+          if (exp_err.size() > 0) begin
+            exp_err_t e;
+            e = exp_err.pop_front();
+            check(int'(ev.queue) == e.queue && ev.cause == e.cause && ev.detail == 64'(e.detail),
+                  $sformatf("queue event q%0d cause %0d detail %0d", ev.queue, ev.cause,
+                            ev.detail));
+          end else begin
+            check(1'b0, $sformatf("unexpected queue event cause %0d", ev.cause));
+          end
+          r        = '0;
+          r.queue  = ev.queue;
+          r.cause  = ev.cause;
+          r.unit   = UnitCmd;
+          r.detail = ev.detail;
+          push_frec(r);
         end
-        r        = '0;
-        r.queue  = err_event.queue;
-        r.cause  = err_event.cause;
-        r.unit   = UnitCmd;
-        r.detail = err_event.detail;
-        push_frec(r);
       end
       if (fault_pop && frec.size() > 0) frec.pop_front();
     end
@@ -2241,7 +2244,7 @@ module tb_vz_cmd;
     #1;
     check(
       !apb_rsp.pready && !irq && !desc_req.valid && !cpl_req.valid && (step_valid == '0) &&
-          !job_start.valid && !close_req.valid && !err_event.valid,
+          !job_start.valid && !close_req.valid && !desc_err.valid && !cpl_err.valid,
       "outputs idle while in reset");
     exp_q[10].delete();
     exp_err.delete();

@@ -151,6 +151,11 @@ module tb_vz_integrity;
     return cause inside {8'd6, 8'd7, 8'd19, 8'd20};
   endfunction
 
+  // unit numbers of the sources, with both command processor ports as unit 1
+  function automatic logic [3:0] src_unit(input int s);
+    return (s == ErrCpl) ? 4'd1 : 4'(s + 1);
+  endfunction
+
   function automatic logic is_queue_err(input logic [7:0] cause);
     return cause inside {8'd13, 8'd21, 8'd22};
   endfunction
@@ -227,7 +232,7 @@ module tb_vz_integrity;
           new_err[j] = 1'b1;
           err_rec[j] = '{
             cause: ev[s].cause,
-            unit: 4'(s + 1),
+            unit: src_unit(s),
             step: ev[s].step,
             limb: ev[s].limb,
             detail: ev[s].detail
@@ -384,7 +389,7 @@ module tb_vz_integrity;
         fault_rec_t r;
         r        = '0;
         r.cause  = ev[s].cause;
-        r.unit   = 4'(s + 1);
+        r.unit   = src_unit(s);
         r.step   = ev[s].step;
         r.limb   = ev[s].limb;
         r.detail = ev[s].detail;
@@ -1050,15 +1055,16 @@ module tb_vz_integrity;
                 "push meeting a full queue is dropped");
     drain_records();
     ticks(2);
-    // both sources in one cycle, a queue error among them
+    // every source without a job in one cycle, queue errors among them
     loose_event(ErrCmd, 13, 6, 32'h0000_0123);
     loose_event(ErrSpad, 19, 0, 32'h4444);
+    loose_event(ErrCpl, 21, 5, 32'h0000_0456);
     tick();
     ticks(8);
-    expect_true(status.fault_count == 6'd2 && status.fault_overflow == 16'd9,
+    expect_true(status.fault_count == 6'd3 && status.fault_overflow == 16'd9,
                 "simultaneous records all kept");
     found_queue_err = 1'b0;
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < 3; i++) begin
       if (status.fault_head.cause == 8'd13 && status.fault_head.queue == 4'd6 &&
           status.fault_head.ring_index == 16'h0123 && status.fault_head.unit == 4'd1) begin
         found_queue_err = 1'b1;
@@ -1068,15 +1074,17 @@ module tb_vz_integrity;
       tick();
     end
     expect_true(found_queue_err, "queue error record");
-    // both sources again in the next cycle
-    loose_event(ErrCmd, 21, 2, 32'h0000_0077);
+    // every source again in the next cycle
+    loose_event(ErrCmd, 22, 2, 32'h0000_0077);
     loose_event(ErrSpad, 19, 0, 32'h0000_0079);
+    loose_event(ErrCpl, 21, 3, 32'h0000_0078);
     tick();
-    loose_event(ErrCmd, 21, 2, 32'h0000_0080);
+    loose_event(ErrCmd, 22, 2, 32'h0000_0080);
     loose_event(ErrSpad, 19, 0, 32'h0000_0082);
+    loose_event(ErrCpl, 21, 3, 32'h0000_0081);
     tick();
     ticks(8);
-    expect_true(status.fault_count == 6'd4 && status.fault_overflow == 16'd9,
+    expect_true(status.fault_count == 6'd6 && status.fault_overflow == 16'd9,
                 "records of consecutive cycles all kept");
     drain_records();
     end_scenario();
@@ -1091,9 +1099,11 @@ module tb_vz_integrity;
     int         waited;
     int         next_cmd;
     int         next_spad;
+    int         next_cpl;
     int         seen_jobs;
     int         seen_cmd;
     int         seen_spad;
+    int         seen_cpl;
     bit         in_order;
     begin_scenario("records of every cycle beside job records");
     do_reset();
@@ -1111,32 +1121,40 @@ module tb_vz_integrity;
 
     // the faults retire one per cycle once the entries drain
     for (int i = 0; i < 14; i++) begin
-      loose_event(ErrCmd, 21, i % NumQueues, 32'h0000_0500 + i);
+      loose_event(ErrCmd, 13, i % NumQueues, 32'h0000_0500 + i);
       if (i % 3 != 1) loose_event(ErrSpad, 19, 0, 32'h0000_0600 + i);
+      if (i % 5 == 0) loose_event(ErrCpl, 21, i % NumQueues, 32'h0000_0700 + i);
       tick();
     end
     ticks(8);
     expect_true(status.fault_overflow == 16'd0, "no record dropped");
-    expect_true(32'(status.fault_count) == 32'(jobs) + 14 + 9,
+    expect_true(32'(status.fault_count) == 32'(jobs) + 14 + 9 + 3,
                 $sformatf("records held: %0d", status.fault_count));
 
     // each source in its own order, queue errors carry their queue
     in_order  = 1'b1;
     next_cmd  = 0;
     next_spad = 0;
+    next_cpl  = 0;
     seen_jobs = 0;
     seen_cmd  = 0;
     seen_spad = 0;
+    seen_cpl  = 0;
     waited    = 0;
     while ((status.fault_count != 0) && (waited < 200)) begin
       got = status.fault_head;
       if (got.has_job) begin
         seen_jobs++;
-      end else if (got.unit == 4'(UnitCmd)) begin
-        in_order &= (got.detail == 64'(32'h0000_0500 + next_cmd)) &&
+      end else if (got.cause == 8'd13) begin
+        in_order &= (got.unit == 4'(UnitCmd)) && (got.detail == 64'(32'h0000_0500 + next_cmd)) &&
                     (got.queue == 4'(next_cmd % NumQueues));
         next_cmd++;
         seen_cmd++;
+      end else if (got.cause == 8'd21) begin
+        in_order &= (got.unit == 4'(UnitCmd)) && (got.detail == 64'(32'h0000_0700 + next_cpl)) &&
+                    (got.queue == 4'(next_cpl % NumQueues));
+        next_cpl += 5;
+        seen_cpl++;
       end else begin
         while (next_spad % 3 == 1) next_spad++;
         in_order &= (got.detail == 64'(32'h0000_0600 + next_spad));
@@ -1149,9 +1167,9 @@ module tb_vz_integrity;
       waited++;
     end
     expect_true(in_order, "records of each source in order");
-    expect_true(seen_jobs == jobs && seen_cmd == 14 && seen_spad == 9,
-                $sformatf("records seen: %0d job, %0d queue, %0d scrub", seen_jobs, seen_cmd,
-                          seen_spad));
+    expect_true(seen_jobs == jobs && seen_cmd == 14 && seen_spad == 9 && seen_cpl == 3,
+                $sformatf("records seen: %0d job, %0d descriptor, %0d scrub, %0d completion",
+                          seen_jobs, seen_cmd, seen_spad, seen_cpl));
     end_scenario();
   endtask
 
@@ -1353,9 +1371,12 @@ module tb_vz_integrity;
       tick();
     end
     want = '0;
+    // the completion port raises no job errors
     for (int s = 0; s < NumErrSrc; s++) begin
-      job_event(s, 16 + s, 0, 1 + s);
-      want[16+s] = 1'b1;
+      if (s != ErrCpl) begin
+        job_event(s, 16 + s, 0, 1 + s);
+        want[16+s] = 1'b1;
+      end
     end
     err0 = status.job_err;
     tick();
