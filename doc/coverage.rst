@@ -429,7 +429,10 @@ which has been measured by ``make coverage``.
   modules ``vz_step_track`` and ``vz_ctx_track``.
 * The load engine's limb write count, taken one cycle after the grant.
 * The integrity unit's fault-record queue, whose head, count and dropped
-  count show each push, pop and drop in the next cycle.
+  count show each push, pop and drop in the next cycle, and which now takes
+  every record of a cycle into four FIFOs written in turn.
+* The command processor's descriptor and completion write errors, which
+  leave on two ports instead of one port with a one-event hold.
 
 The tests added after that commit were run without coverage and are listed
 below.
@@ -444,7 +447,8 @@ below.
   regs:fault_two_queues, with the host model's accesses timed on the push
   of a fault record.
 * The scratchpad testbench's clear_first test and the integrity
-  testbench's queue_edge test.
+  testbench's queue_edge and record_burst tests, and the cover point
+  c_fault_queue_burst.
 * Five cases moved from ``top.list`` to ``top_long.list``, which changes
   neither list's union.
 
