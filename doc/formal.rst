@@ -532,13 +532,15 @@ Runs
 
 The last full run of ``make formal`` was made on commit 9966ab2 (section
 `Run on commit 9966ab2`_). Of the RTL that the proofs read, only the
-integrity unit's fault-record queue (``vz_integrity_log``) has changed
-since. The integrity tasks and their two simulations were run again at
-commit a48254f, whose RTL is that of the present tree, with
-``FORMAL_PROOFS`` and ``FORMAL_SIMS`` set to them alone, on one core beside
-other builds.
+integrity unit (``vz_integrity`` and its fault-record queue
+``vz_integrity_log``) has changed since, and the package has gained an
+error source and the function ``vz_err_unit``, which only the integrity
+harness uses. The integrity tasks and their two simulations were run again
+at commit 2a4d015, whose RTL is that of the present tree, with
+``FORMAL_PROOFS`` and ``FORMAL_SIMS`` set to them alone, beside other
+builds.
 
-.. list-table:: Integrity tasks at commit a48254f
+.. list-table:: Integrity tasks at commit 2a4d015
    :header-rows: 1
 
    * - Task
@@ -546,19 +548,19 @@ other builds.
      - Time
    * - integrity:outcome
      - PASS
-     - 63 s
+     - 113 s
    * - integrity:strict
      - PASS
-     - 61 s
+     - 95 s
    * - integrity:cover
      - PASS
-     - 41 s
+     - 56 s
    * - sva:integrity
      - passed, 40,000 cycles
-     - 29 s
+     - 17 s
    * - sva:integrity_strict
      - passed, 40,000 cycles
-     - 24 s
+     - 16 s
 
 The run ended with ``formal: 5 passed, 0 failed``.
 
