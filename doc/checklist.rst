@@ -210,6 +210,11 @@ The global registers and their fields are listed below.
    * - A record that finds the queue full is dropped, even beside a FAULT_POP
      - Fault records
      - regs:fault_full_pop
+   * - Every record made in a cycle enters the queue in the next cycle, so a
+       record is dropped only when it finds the queue full
+     - Fault records
+     - regs:fault_no_job_collide (descriptor and completion write errors
+       beside a job record, 54 placements), test-integrity (record_burst)
    * - SEED_ADDR, RW, 0, [13:0], increments on SEED_DATA
      - Global registers
      - apb:registers, test-cmd (registers)

@@ -446,6 +446,8 @@ below.
   regs:fault_pop_empty, regs:fault_full_drop, regs:fault_full_pop and
   regs:fault_two_queues, with the host model's accesses timed on the push
   of a fault record.
+* Top-level case regs:fault_no_job_collide, with read data and write
+  responses held at gates until the host model places them.
 * The scratchpad testbench's clear_first test and the integrity
   testbench's queue_edge and record_burst tests, and the cover point
   c_fault_queue_burst.

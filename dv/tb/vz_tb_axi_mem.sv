@@ -24,6 +24,7 @@ module vz_tb_axi_mem
     int unsigned       len;
     int unsigned       beat;
     longint unsigned   due;
+    bit                gated;
   } read_t;
 
   typedef struct {
@@ -52,6 +53,7 @@ module vz_tb_axi_mem
     int                cpl_queue;
     int unsigned       cpl_ring;
     int                hold_cpl;
+    bit                gated;
   } bresp_t;
 
   // traffic seen, for the end-of-test summary
@@ -111,6 +113,7 @@ module vz_tb_axi_mem
     foreach (reads[i]) begin
       if (seen.exists(reads[i].id)) continue;
       seen[reads[i].id] = 1'b1;
+      if (reads[i].gated && !gate_is_open(reads[i].addr)) continue;
       if (reads[i].due <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
@@ -127,6 +130,7 @@ module vz_tb_axi_mem
   function automatic bit bresp_due(int index);
     int          hold = bresps[index].hold_cpl;
     int unsigned key;
+    if (bresps[index].gated && !gate_is_open(bresps[index].addr)) return 1'b0;
     if (meet_held(index)) return meet_open != 0 && meet_open <= cycle;
     if (hold < 0) return bresps[index].due <= cycle;
     key = (injects[hold].word << 16) | injects[hold].bitpos;
@@ -203,7 +207,8 @@ module vz_tb_axi_mem
           automatic int unsigned held = inject_cycles(InjRHold, req_i.ar.addr);
           if (held > latency) latency = held;
           reads.push_back('{id: req_i.ar.id, addr: req_i.ar.addr, len: int'(req_i.ar.len),
-                            beat: 0, due: cycle + longint'(latency)});
+                            beat: 0, due: cycle + longint'(latency),
+                            gated: inject_gate(InjRGate, Port, req_i.ar.addr, int'(req_i.ar.len) + 1)});
         end
         port_reads[Port]++;
         stat_reads++;
@@ -217,6 +222,9 @@ module vz_tb_axi_mem
         if (!r_seen.exists(beat_addr)) r_seen[beat_addr] = cycle;
         watch_read(beat_addr, rsp_q.r.resp);
         busy_beat(Port, beat_addr);
+        if (reads[r_current].gated) begin
+          gate_pass(reads[r_current].addr, reads[r_current].beat == 0, rsp_q.r.last);
+        end
         reads[r_current].beat++;
         if (rsp_q.r.last) begin
           reads.delete(r_current);
@@ -296,7 +304,8 @@ module vz_tb_axi_mem
           end
           bresps.push_back('{id: writes[0].id, resp: resp, due: cycle + longint'(wait_cycles),
                              addr: writes[0].addr, held: hold != 0 || hold_cpl >= 0,
-                             deferred: writes[0].defer != 0, len: writes[0].len, cpl_queue: queue, cpl_ring: ring, hold_cpl: hold_cpl});
+                             deferred: writes[0].defer != 0, len: writes[0].len, cpl_queue: queue, cpl_ring: ring, hold_cpl: hold_cpl,
+                             gated: inject_gate(InjBGate, Port, writes[0].addr, 1)});
           void'(writes.pop_front());
         end
       end
@@ -321,6 +330,7 @@ module vz_tb_axi_mem
           cpl_pending[bresps[b_current].cpl_queue] = 1'b0;
           if (bresps[b_current].resp == AxiRespOkay && !cpl_acked.exists(key)) cpl_acked[key] = cycle;
         end
+        if (bresps[b_current].gated) gate_pass(b_addr, 1'b1, 1'b1);
         if (!b_done.exists(b_addr)) b_done[b_addr] = 0;
         b_done[b_addr]++;
         watch_bresp(b_addr, bresps[b_current].resp);

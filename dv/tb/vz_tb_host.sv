@@ -488,6 +488,103 @@ module vz_tb_host
   endtask
 
   // ===========================================================================
+  // Responses placed by their gates
+  // ===========================================================================
+
+  // A sweep point places the first handshakes of two gated responses at
+  // fixed gaps from the last R beat of a reference burst. Each trial aims at
+  // the first point not yet placed. Two responses held on one channel of one
+  // port cannot overlap, so a trial whose gates share one spares the point
+  // for the next trial.
+  localparam longint GateLead = 4;
+
+  typedef struct {
+    longint first;
+    longint second;
+  } sweep_point_t;
+
+  sweep_point_t sweep_points[$];
+  addr_t        sweep_addr[3];
+  bit           sweep_aimed = 1'b0;
+  int unsigned  sweep_placed = 0;
+  int unsigned  sweep_spared = 0;
+
+  function automatic bit gate_waiting(addr_t addr);
+    return gate_held.exists(addr) && gate_held[addr] != 0;
+  endfunction
+
+  function automatic int unsigned gated_reads();
+    int unsigned held = 0;
+    foreach (gate_held[addr]) if (gate_read[addr]) held += gate_held[addr];
+    return held;
+  endfunction
+
+  function automatic bit gates_share_channel();
+    for (int i = 0; i < 3; i++) begin
+      for (int j = i + 1; j < 3; j++) begin
+        if (gate_read[sweep_addr[i]] == gate_read[sweep_addr[j]]
+            && gate_port[sweep_addr[i]] == gate_port[sweep_addr[j]]) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic sweep_open(addr_t reference, addr_t first, addr_t second);
+    sweep_point_t point = '{first: 0, second: 0};
+    longint       delay[3];
+    longint       low;
+    sweep_addr = '{reference, first, second};
+    foreach (sweep_addr[i]) begin
+      if (!gate_waiting(sweep_addr[i])) begin
+        fail($sformatf("no response held at the gate of the burst at %h", sweep_addr[i]));
+        sweep_aimed = 1'b0;
+        return;
+      end
+    end
+    if (sweep_points.size() != 0) point = sweep_points[0];
+    sweep_aimed = sweep_points.size() != 0 && !gates_share_channel();
+
+    // the beats of the reference burst follow its gate back to back
+    delay[0] = 0;
+    delay[1] = longint'(gate_beats[reference]) - 1 + point.first;
+    delay[2] = longint'(gate_beats[reference]) - 1 + point.second;
+    low = delay[0];
+    foreach (delay[i]) if (delay[i] < low) low = delay[i];
+    foreach (sweep_addr[i]) begin
+      gate_open_at[sweep_addr[i]] = cycle + longint'(GateLead) + delay[i] - low;
+    end
+    $display("[%0d] SWEEP gates opened for %0d and %0d cycles from the last beat at %h (ports %0d, %0d, %0d)%s",
+             cycle, point.first, point.second, reference, gate_port[reference], gate_port[first],
+             gate_port[second], sweep_aimed ? "" : ", spared");
+  endtask
+
+  task automatic sweep_check();
+    longint gap[2];
+    foreach (sweep_addr[i]) begin
+      if (gate_open_at.exists(sweep_addr[i])) begin
+        fail($sformatf("gate of the burst at %h has not let its response through", sweep_addr[i]));
+        return;
+      end
+    end
+    gap[0] = longint'(gate_first[sweep_addr[1]]) - longint'(gate_last[sweep_addr[0]]);
+    gap[1] = longint'(gate_first[sweep_addr[2]]) - longint'(gate_last[sweep_addr[0]]);
+    $display("[%0d] SWEEP responses at %h and %h first taken %0d and %0d cycles from the last beat at %h in cycle %0d",
+             cycle, sweep_addr[1], sweep_addr[2], gap[0], gap[1], sweep_addr[0],
+             gate_last[sweep_addr[0]]);
+    if (!sweep_aimed) begin
+      sweep_spared++;
+      return;
+    end
+    if (gap[0] != sweep_points[0].first || gap[1] != sweep_points[0].second) begin
+      fail($sformatf("responses placed %0d and %0d cycles from the reference, aimed at %0d and %0d",
+                     gap[0], gap[1], sweep_points[0].first, sweep_points[0].second));
+      return;
+    end
+    sweep_placed++;
+    void'(sweep_points.pop_front());
+  endtask
+
+  // ===========================================================================
   // Resets
   // ===========================================================================
 
@@ -1199,13 +1296,15 @@ module vz_tb_host
         injects.push_back('{kind: InjFlip, addr: addr_t'(a), addr_high: '0, word: int'(b), bitpos: int'(c),
                             count: int'(d), resp: AxiRespOkay, fired: 0, cycles: 0, release_at: 0});
       end
-      "bhold", "awhold", "rhold", "bdefer": begin
+      "bhold", "awhold", "rhold", "bdefer", "rgate", "bgate": begin
         inj_kind_e kind;
         void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
         case (word)
           "bhold":  kind = InjBHold;
           "awhold": kind = InjAwHold;
           "rhold":  kind = InjRHold;
+          "rgate":  kind = InjRGate;
+          "bgate":  kind = InjBGate;
           default:  kind = InjBDefer;
         endcase
         injects.push_back('{kind: kind, addr: addr_t'(a),
@@ -1229,6 +1328,38 @@ module vz_tb_host
         injects.push_back('{kind: InjBHoldCpl, addr: addr_t'(a), addr_high: '0, word: int'(b),
                             bitpos: int'(c), count: 1, resp: AxiRespOkay, fired: 0,
                             cycles: int'(d), release_at: 0});
+      end
+      // a response held at the gate of the burst at an address
+      "gate_wait": begin
+        void'($sscanf(line, "%s %h", cmd, a));
+        while (!gate_waiting(addr_t'(a))) @(cb);
+        $display("[%0d] response of the burst at %h held at its gate on port %0d", cycle, a,
+                 gate_port[addr_t'(a)]);
+      end
+      // every outstanding read held at a gate
+      "gate_quiet": begin
+        while (reads_outstanding() != gated_reads()) @(cb);
+        $display("[%0d] every outstanding read held at a gate", cycle);
+      end
+      // gaps of a sweep point in cycles, as signed 64-bit values
+      "sweep_point": begin
+        void'($sscanf(line, "%s %h %h", cmd, a, b));
+        sweep_points.push_back('{first: longint'(a), second: longint'(b)});
+      end
+      // bursts of the reference gate and of the point's two gates
+      "sweep_open": begin
+        void'($sscanf(line, "%s %h %h %h", cmd, a, b, c));
+        sweep_open(addr_t'(a), addr_t'(b), addr_t'(c));
+      end
+      "sweep_check": sweep_check();
+      "sweep_done": begin
+        if (sweep_points.size() != 0) begin
+          fail($sformatf("%0d sweep points never placed, the first at %0d and %0d cycles",
+                         sweep_points.size(), sweep_points[0].first, sweep_points[0].second));
+        end else begin
+          $display("[%0d] SWEEP %0d points placed, %0d trials spared", cycle, sweep_placed,
+                   sweep_spared);
+        end
       end
       "wait_held": begin
         void'($sscanf(line, "%s %h", cmd, a));

@@ -36,7 +36,9 @@ package vz_tb_pkg;
     InjReadyHold,
     InjBHoldCpl,
     InjRHold,
-    InjBDefer
+    InjBDefer,
+    InjRGate,
+    InjBGate
   } inj_kind_e;
 
   // addr_high is zero for one address, else the end of a range of beats
@@ -306,6 +308,18 @@ package vz_tb_pkg;
   int unsigned     key_full_aborts = 0;
   longint unsigned const_beside_full = 0;
 
+  // responses held at a gate until the host opens it, by burst address: the
+  // cycle from which it is open, the responses waiting, the channel, port
+  // and beat count of the last one held, and the first and last handshake
+  // of the last one let through
+  longint unsigned gate_open_at[addr_t];
+  int unsigned     gate_held[addr_t];
+  bit              gate_read[addr_t];
+  int unsigned     gate_port[addr_t];
+  int unsigned     gate_beats[addr_t];
+  longint unsigned gate_first[addr_t];
+  longint unsigned gate_last[addr_t];
+
   // fault injection into the design's RAMs and butterflies
   poke_t           spad_poke = '{default: '0};
   poke_t           seed_poke = '{default: '0};
@@ -457,6 +471,35 @@ package vz_tb_pkg;
       end
     end
     return 0;
+  endfunction
+
+  // R data or B of the burst at addr held at a gate, counted as waiting there
+  function automatic bit inject_gate(inj_kind_e kind, int unsigned port, addr_t addr,
+                                     int unsigned beats);
+    foreach (injects[i]) begin
+      if (injects[i].kind == kind && injects[i].addr == addr && inject_fires(i)) begin
+        if (!gate_held.exists(addr)) gate_held[addr] = 0;
+        gate_held[addr]++;
+        gate_read[addr]  = kind == InjRGate;
+        gate_port[addr]  = port;
+        gate_beats[addr] = beats;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit gate_is_open(addr_t addr);
+    return gate_open_at.exists(addr) && gate_open_at[addr] <= cycle;
+  endfunction
+
+  // a gated response taken: the gate closes behind its last handshake
+  function automatic void gate_pass(addr_t addr, bit first, bit last);
+    if (first) gate_first[addr] = cycle;
+    if (!last) return;
+    gate_last[addr] = cycle;
+    gate_held[addr]--;
+    gate_open_at.delete(addr);
   endfunction
 
   // B of the burst at addr held until a completion record is acknowledged,

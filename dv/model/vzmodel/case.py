@@ -262,7 +262,9 @@ class Hold:
     (kind bhold), AWREADY low for `cycles` once the AW at addr shows (awhold),
     the R data of the read burst at addr for `cycles` after its AR (rhold), or
     the B of the write burst at addr for `cycles` with its data written into
-    memory only when that B is taken (bdefer)."""
+    memory only when that B is taken (bdefer), or the R data (rgate) or the B
+    (bgate) of the burst at addr until the host program opens its gate, for
+    the first `count` bursts at addr (0: every one)."""
 
     def __init__(self, kind, addr, cycles, count=1):
         self.kind, self.addr, self.cycles, self.count = kind, addr, cycles, count
@@ -414,6 +416,12 @@ class Case:
 
     def defer_b(self, addr, cycles, count=1):
         self.injections.append(Hold("bdefer", addr, cycles, count))
+
+    def gate_r(self, addr, count=1):
+        self.injections.append(Hold("rgate", addr, 0, count))
+
+    def gate_b(self, addr, count=1):
+        self.injections.append(Hold("bgate", addr, 0, count))
 
     # final image of the rings ---------------------------------------------
 

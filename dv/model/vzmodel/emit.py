@@ -190,7 +190,7 @@ def declarations(script, case, out):
     for item in case.injections:
         if item.kind == "flip":
             script.add("flip", item.addr, item.word, item.bit, item.count)
-        elif item.kind in ("bhold", "awhold", "rhold", "bdefer"):
+        elif item.kind in ("bhold", "awhold", "rhold", "bdefer", "rgate", "bgate"):
             script.add(item.kind, item.addr, item.cycles, item.count)
         elif item.kind == "readyhold":
             script.add(item.kind, item.addr, item.cycles, item.count)

@@ -719,6 +719,85 @@ PAIRS = 2 + 3 * PAIR_TRIALS
 PAIR_DELAY = 4
 
 
+# records without a job beside a job record -----------------------------------
+
+# queues of the faulting job, the failing completion write and the failing
+# descriptor fetch
+COLLIDE_JOB, COLLIDE_CPL, COLLIDE_DESC = 0, 3, 4
+# sweep points: first R beat of the job's SLVERR burst and B of the failing
+# completion record, in cycles from the last R beat of the failing
+# descriptor fetch
+COLLIDE_POINTS = [(job_gap, cpl_gap) for cpl_gap in range(0, 6) for job_gap in range(-16, -7)]
+# a trial whose descriptor and SLVERR burst return on one port cannot place
+# its point and spares it for the next trial, so every point has a spare
+COLLIDE_TRIALS = 2 * len(COLLIDE_POINTS) + 4
+# cycles for the last read data to land once every read is held
+COLLIDE_SETTLE = 32
+SIGNED_64 = (1 << 64) - 1
+
+
+def collide_program(script, case, out):
+    """Every trial rings one descriptor in each of the three queues and holds
+    three responses at their gates: the fetch of queue 4's descriptor, whose
+    data has one bit flipped, the SLVERR burst of queue 0's job, and the B
+    of queue 3's completion record, answered with SLVERR. Once every other
+    read has returned, the gates open so that the burst and the B fall at
+    the next sweep point. Every trial must keep all three records and drop
+    none. The stops are then cleared, so that the descriptor is fetched
+    again without the flip and the completion record is written again.
+    Whether the records of a trial enter in one cycle or in several depends
+    on its timing, so they are popped and compared in either order."""
+    records = pushed_records(out)
+    queues = [case.queues[qid] for qid in (COLLIDE_JOB, COLLIDE_CPL, COLLIDE_DESC)]
+    job_queue, cpl_queue, desc_queue = queues
+    burst = case.collide_burst
+    emit.setup(script, case)
+    script.wr(spec.REG_IRQ_ENABLE, spec.IRQ_FAULT)
+    for job_gap, cpl_gap in COLLIDE_POINTS:
+        script.add("sweep_point", job_gap & SIGNED_64, cpl_gap & SIGNED_64)
+    for trial in range(COLLIDE_TRIALS):
+        desc = desc_queue.dr_base + trial * spec.BURST_BYTES
+        cpl = cpl_queue.cr_base + trial * spec.BEAT_BYTES
+        for queue in queues:
+            script.wr(spec.queue_reg(queue.qid, spec.Q_DR_TAIL), trial + 1)
+        for addr in (desc, burst, cpl):
+            script.add("gate_wait", addr)
+        script.add("gate_quiet")
+        script.add("idle", COLLIDE_SETTLE)
+        script.add("sweep_open", desc, burst, cpl)
+
+        # both stops and the job's retirement
+        for queue, cause in ((desc_queue, spec.CAUSE_DESC_CHECKSUM),
+                             (cpl_queue, spec.CAUSE_CPL_WRITE)):
+            status = spec.queue_reg(queue.qid, spec.Q_STATUS)
+            script.poll(status, 1, 1)
+            script.rd(status, 1 | cause << 8, 0xFF01)
+        script.poll(spec.queue_reg(job_queue.qid, spec.Q_CR_TAIL), trial + 1, 0xFFFF)
+        script.add("sweep_check")
+
+        # every record of the trial kept, none dropped
+        fifo = RecordQueue()
+        for queue in queues:
+            fifo.cycle(records[(queue.qid, trial)])
+        script.rd(spec.REG_FAULT_COUNT, fifo.count(), FAULT_COUNT_BITS)
+        script.rd(spec.REG_IRQ_STATUS, spec.IRQ_FAULT, spec.IRQ_FAULT)
+        for queue in queues:
+            words, mask = records[(queue.qid, trial)]
+            script.add("faultexp", emit.beat_hex(words), emit.beat_hex(mask))
+        script.add("faults")
+        script.rd(spec.REG_FAULT_COUNT, 0, FAULT_COUNT_BITS)
+        clear_fault(script)
+
+        # the descriptor fetched again and the completion record written again
+        for queue in (desc_queue, cpl_queue):
+            script.wr(spec.queue_reg(queue.qid, spec.Q_CTRL),
+                      spec.Q_CTRL_ENABLE | spec.Q_CTRL_CLEAR_STOP)
+            script.poll(spec.queue_reg(queue.qid, spec.Q_CR_TAIL), trial + 1, 0xFFFF)
+    script.add("sweep_done")
+    script.add("faults_done")
+    finish_popped(script, case, out, RecordQueue())
+
+
 # -----------------------------------------------------------------------------
 # Cases
 # -----------------------------------------------------------------------------
@@ -751,6 +830,11 @@ def fault_job(case, queue, src=None):
         src = case.limbs(12, [0])
         burst = src.limb_addr(0) + 5 * spec.BURST_BYTES
         case.read_error_range(burst, burst + spec.BURST_BYTES, spec.RESP_SLVERR, 0)
+    return copy_job(case, queue, src)
+
+
+def copy_job(case, queue, src):
+    """A LOAD of one limb and a STORE chained on it, into a window of its own."""
     dst = case.out_limbs(12, [0])
     job = queue.job(log_n=12, region_slots=1, window=Case.window_of(dst))
     load = job.load(src, slot=0)
@@ -966,6 +1050,44 @@ def build(variant, seed):
         case.program = {"fault_push_pop": push_pop_program, "fault_pop_empty": pop_empty_program,
                         "fault_full_drop": full_drop_program, "fault_full_pop": full_pop_program,
                         "fault_two_queues": two_queue_program}[variant]
+
+    elif variant == "fault_no_job_collide":
+        # fixed latencies and no backpressure, so that every response held at
+        # a gate is taken a fixed number of cycles after its gate opens
+        case.retry_limit = 0
+        case.write_retry_limit = True
+        case.check_detail = True
+        case.faults_unread = True
+        case.faults_in_order = True
+        case.read_latency = (40, 40)
+        case.write_latency = (20, 20)
+        case.backpressure = (0, 0, 0, 0, 0)
+        case.timeout = 2000 * COLLIDE_TRIALS
+        size_log = (COLLIDE_TRIALS - 1).bit_length()
+        job_queue, cpl_queue, desc_queue = (case.queue(qid, dr_size_log=size_log,
+                                                       cr_size_log=size_log)
+                                            for qid in (COLLIDE_JOB, COLLIDE_CPL, COLLIDE_DESC))
+        cpl_queue.clear_stops = desc_queue.clear_stops = COLLIDE_TRIALS
+
+        # the first beat of the sixth data burst fails in every job of queue 0
+        src = case.limbs(12, [0])
+        case.collide_burst = src.limb_addr(0) + 5 * spec.BURST_BYTES
+        case.read_error(case.collide_burst, spec.RESP_SLVERR, 0)
+        case.gate_r(case.collide_burst, 0)
+        for trial in range(COLLIDE_TRIALS):
+            copy_job(case, job_queue, src)
+
+            # queues 3 and 4 hold descriptors that validation refuses for their
+            # log N, so they retire at once and move no data
+            for queue in (cpl_queue, desc_queue):
+                queue.job(log_n=11, region_slots=1).raw([0] * 16)
+            cpl = cpl_queue.cr_base + trial * spec.BEAT_BYTES
+            case.write_error(cpl, spec.RESP_SLVERR, 1)
+            case.gate_b(cpl)
+            desc = desc_queue.dr_base + trial * spec.BURST_BYTES
+            case.flip(desc + 2 * spec.BEAT_BYTES, 3, 17, 1)
+            case.gate_r(desc)
+        case.program = collide_program
 
     else:
         raise ValueError("unknown variant %s" % variant)
