@@ -268,30 +268,13 @@ module vz_integrity_log
   assign lost_count = LostW'(num_valid - num_keep);
 
   // The count is loaded with its next value, so a drop shows in the cycle
-  // after its edge as the queue does. Only the low bits add the late count,
-  // and its carry picks the high bits' increment, built from flops.
-  localparam int unsigned HighW = OverflowW - LostW;
-
+  // after its edge as the queue does.
   logic [OverflowW-1:0] overflow_q;
   logic [OverflowW-1:0] overflow_next;
-  logic [    LostW-1:0] low_q;
-  logic [    HighW-1:0] high_q;
-  logic [      LostW:0] low_sum;
-  logic [    HighW-1:0] high_inc;
-  logic                 high_full;
+  logic [  OverflowW:0] overflow_sum;
 
-  assign low_q     = overflow_q[LostW-1:0];
-  assign high_q    = overflow_q[OverflowW-1:LostW];
-  assign low_sum   = {1'b0, low_q} + (LostW + 1)'(lost_count);
-  assign high_inc  = high_q + 1'b1;
-  assign high_full = (high_q == '1);
-
-  always_comb begin
-    overflow_next = {high_q, low_sum[LostW-1:0]};
-    if (low_sum[LostW]) begin
-      overflow_next = high_full ? '1 : {high_inc, low_sum[LostW-1:0]};
-    end
-  end
+  assign overflow_sum  = {1'b0, overflow_q} + (OverflowW + 1)'(lost_count);
+  assign overflow_next = overflow_sum[OverflowW] ? '1 : overflow_sum[OverflowW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,11 +335,6 @@ module vz_integrity_log
 
   a_head_zero_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (count_q == '0) |-> (head_q == '0));
-
-  // the split add against a plain saturating one
-  a_overflow_next: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ({1'b0, overflow_q} + (OverflowW + 1)'(lost_count) > (OverflowW + 1)'({OverflowW{1'b1}})) ?
-      (overflow_next == '1) : (overflow_next == overflow_q + OverflowW'(lost_count)));
 
   a_inputs_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({job_valid_i, pop_i, in_valid}));
