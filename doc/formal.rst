@@ -536,11 +536,11 @@ integrity unit (``vz_integrity`` and its fault-record queue
 ``vz_integrity_log``) has changed since, and the package has gained an
 error source and the function ``vz_err_unit``, which only the integrity
 harness uses. The integrity tasks and their two simulations were run again
-at commit 2a4d015, whose RTL is that of the present tree, with
+at commit 7ab2472, whose RTL is that of the present tree, with
 ``FORMAL_PROOFS`` and ``FORMAL_SIMS`` set to them alone, beside other
 builds.
 
-.. list-table:: Integrity tasks at commit 2a4d015
+.. list-table:: Integrity tasks at commit 7ab2472
    :header-rows: 1
 
    * - Task
@@ -548,13 +548,13 @@ builds.
      - Time
    * - integrity:outcome
      - PASS
-     - 113 s
+     - 106 s
    * - integrity:strict
      - PASS
-     - 95 s
+     - 85 s
    * - integrity:cover
      - PASS
-     - 56 s
+     - 44 s
    * - sva:integrity
      - passed, 40,000 cycles
      - 17 s
