@@ -1348,8 +1348,9 @@ a load average of about 24.
      - 
      - 43 min to a failed clock tree synthesis, then 104 min to detailed
        routing in the second attempt, ended by the kernel at 20% of its
-       first pass; 78 min to global routing in the third
-     - 22.4 GiB in the second attempt, 2.8 GiB to global routing
+       first pass; 78 min to global routing in the third, 69 min on the
+       RTL of commit 2a4d015
+     - 22.4 GiB in the second attempt, 2.8 and 3.2 GiB to global routing
    * - cmd (``make pnr BLOCK=cmd``)
      - 1
      - not run
@@ -1438,13 +1439,18 @@ which shrinks the die by about a quarter. Run on the RTL of commit 25e5042
 with a single router thread, detailed routing started at 3.2 GiB and
 reached 9.2 GiB at 10% of its first pass, still without a violation, so
 the router's memory grows with the part of the die it has routed and not
-with its threads, and the run was stopped. The present RTL (commit
-52e0257) was then taken through global routing with the same settings and
-timed with the global router's parasitic estimates (``syn/report.tcl`` at
-stage 5_1_grt): 111,097 cells, 13,091 flip-flops and 14,424 um², WC setup
-+464 ps and hold +33 ps, BC setup +1,346 ps and hold +2.6 ps. Detailed
-routing of that run was not started, and the unit has no routed figure
-after three attempts.
+with its threads, and the run was stopped. The RTL of commit 52e0257 was
+then taken through global routing with the same settings and timed with
+the global router's parasitic estimates (``syn/report.tcl`` at stage
+5_1_grt): 111,097 cells, 13,091 flip-flops and 14,424 um², WC setup
++464 ps and hold +33 ps, BC setup +1,346 ps and hold +2.6 ps. The RTL of
+commit 2a4d015, whose record queue takes every record of a cycle into four
+FIFOs, was taken through global routing in the same way: 115,845 cells,
+12,666 flip-flops and 14,898 um², WC setup +510 ps and hold +41 ps, BC
+setup +1,332 ps and hold +4.0 ps, in 69 minutes at 3.2 GiB. It differs
+from the present RTL only in the adder of the dropped-record count.
+Detailed routing of these runs was not started, and the unit has no routed
+figure after three attempts.
 
 The command processor was not laid out, because a run of its 495,496
 cells after synthesis takes far longer than a few hours on the build

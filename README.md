@@ -190,7 +190,7 @@ Each figure below names the make target that measured it.
 | Every path between units of `vz_top` timed whole on the unit netlists, each unit but the scratchpad by its own timing model, the scratchpad grant loop included | no negative setup slack at WC and BC | WC +459 ps worst (command processor through the store engine's step ready back into the command processor), BC +619 ps; grant loop paths WC +583 ps worst (conversion unit's write request to the load engine's write grant), BC +1,532 ps; on the netlists of the row above | `make sta-top` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,457,493 cells, 921,156 flip-flops, 564 macros of 2,199,360 bits (the runs of the row above) | `make synth-unit` (every block and unit) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
-| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (third attempt, 55% utilization, ports timed against its own clock tree, commit 52e0257) +464, +33, +1,346, +2.6 ps after global routing, not routed in detail (see known issues); command processor not laid out (495,496 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
+| NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (55% utilization, ports timed against its own clock tree, commit 2a4d015) +510, +41, +1,332, +4.0 ps after global routing, not routed in detail (see known issues); command processor not laid out (495,496 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
@@ -317,10 +317,12 @@ with its reason.
   detailed router's first pass. The third, at 55% utilization, was run on
   one router thread (commit 25e5042) and stopped at 9.2 GiB at 10% of that
   pass, because the router's memory grows with its progress and not with
-  its threads. The unit's present RTL (commit 52e0257) was taken to global
-  routing at 55% utilization, where it meets setup and hold at both
-  corners with the global router's parasitic estimates (WC +464 and +33 ps,
-  BC +1,346 and +2.6 ps), and detailed routing was not started.
+  its threads. The RTL of commit 2a4d015, whose record queue takes every
+  record of a cycle and differs from the present RTL only in the adder of
+  the dropped-record count, was taken to global routing at 55% utilization,
+  where it meets setup and hold at both corners with the global router's
+  parasitic estimates (WC +510 and +41 ps, BC +1,332 and +4.0 ps), and
+  detailed routing was not started.
 * `make pnr` counts a net as routed when it has any wire (`syn/report.tcl`),
   as the flow's own `design_is_routed` check does, so an open inside a net
   is not caught by its check of routed against signal nets.
