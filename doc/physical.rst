@@ -721,11 +721,12 @@ the slow corner. A unit's figures leave out its black boxes, whose own rows
 are counted once per instance in the design totals. The scratchpad banks
 are in no row.
 
-The rows of the NTT, vector, automorphism and conversion units come from a
-run at commit 26f85cf and that of the integrity unit from one at commit
-52e0257. Every other row comes from the eighth run, at commit 25e5042. All
-of them were made with the grant loop budgets in the interface models, and
-each is the RTL of its unit in the present tree.
+Every row comes from the ninth run, on the RTL of commit 7ab2472, which is
+that of the present tree, made with the grant loop budgets in the interface
+models. The blocks and the command processor, load engine and store engine
+were started at commit 2a4d015, whose RTL differs only inside the
+integrity unit, a black box in those runs. The run took 104 minutes, two
+units at a time.
 
 .. list-table:: Per-unit synthesis and timing (``make synth``)
    :header-rows: 1
@@ -792,14 +793,14 @@ each is the RTL of its unit in the present tree.
      - ``mod_i[317]`` to ``s3_fold_res[4]$_SDFFCE_PP0P_/D``
    * - cmd
      - 1
-     - 495,496
-     - 40,801
+     - 494,402
+     - 40,747
      - 32
      - 262,144
-     - 66,794
-     - +373
-     - +1,062
-     - ``u_load/mod_rd_req_o[0]`` to ``u_cmd/u_modtab.ecc_corr_o[2]$_DFF_PN0_/D``
+     - 66,623
+     - +233
+     - +959
+     - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
    * - load
      - 1
      - 464,727
@@ -852,14 +853,14 @@ each is the RTL of its unit in the present tree.
      - ``u_spad/rd_gnt_o[1]`` to ``u_vmu/u_issue.key_burst_q[18]$_DFFE_PN0P_/D``
    * - aut
      - 1
-     - 488,575
+     - 489,270
      - 55,003
      - 109
      - 160,448
-     - 71,012
-     - +288
+     - 71,084
+     - +348
      - +486
-     - ``u_spad/rd_rsp_o[11395]`` to ``u_aut/u_sum.gen_tree[0].sum0_q[814]$_DFFE_PP_/D``
+     - ``u_spad/rd_rsp_o[9220]`` to ``u_aut/u_sum.gen_tree[0].sum0_q[237]$_DFFE_PP_/D``
    * - bcu
      - 1
      - 125,741
@@ -872,24 +873,40 @@ each is the RTL of its unit in the present tree.
      - ``u_bcu/u_issue.req_half_q$_DFFE_PP_/Q`` to ``u_spad/rd_req_i[8068]``
    * - integrity
      - 1
-     - 113,964
-     - 13,091
+     - 117,960
+     - 12,666
      - 0
      - 0
-     - 14,287
-     - +1,092
+     - 14,670
+     - +1,097
      - +1,615
-     - ``u_bcu/busy_o[10]`` to ``u_integrity/retries_q[26]$_DFFE_PN0P_/D``
+     - ``u_ntt/busy_o[25]`` to ``u_integrity/retries_q[65]$_DFFE_PN0P_/D``
    * - Design
      - 
-     - 14,457,493
-     - 921,156
+     - 14,461,090
+     - 920,677
      - 564
      - 2,199,360
-     - 1,897,140
+     - 1,897,424
      - +87
      - +387
      - 
+
+run: lane          1.8 min    0.2 GiB peak
+run: bfly          2.0 min    0.2 GiB peak
+run: vlane         1.9 min    0.2 GiB peak
+run: blane         2.2 min    0.3 GiB peak
+run: bred          1.6 min    0.2 GiB peak
+run: cmd          21.3 min    3.1 GiB peak
+run: load         63.4 min    3.2 GiB peak
+run: store        20.1 min    3.1 GiB peak
+run: spad         14.0 min    3.1 GiB peak
+run: ntt          15.7 min    3.1 GiB peak
+run: vmu           8.5 min    3.1 GiB peak
+run: aut          15.5 min    3.2 GiB peak
+run: bcu           4.8 min    3.1 GiB peak
+run: integrity     6.6 min    3.1 GiB peak
+run: total       179.3 min
 
 Every row meets 360 MHz at both corners before placement. The scratchpad
 has the least margin at the slow corner (+87 ps, its arbitration against
