@@ -1132,7 +1132,7 @@ simulations use the platform's combinational cell models and the flip-flop
 models of ``dv/gls/asap7_seq.v``, without delays.
 
 The two checks of the target are listed below. Both last passed at commit
-a48254f, whose integrity unit RTL is that of the present tree.
+7ab2472, whose integrity unit RTL is that of the present tree.
 
 .. list-table:: Integrity unit netlist checks (``make gls-integrity``)
    :header-rows: 1

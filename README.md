@@ -194,11 +194,11 @@ Each figure below names the make target that measured it.
 | NTT unit testbench with every butterfly replaced by the butterfly netlist | every check passes | routed netlist: 34 of 34 checks passed, the fault case (a force on an internal net) left out; with the present testbench, 34 of 34 on the netlist after synthesis | `make gls-bfly` |
 | Vector unit testbench with every vector lane replaced by the vector lane netlist | every check passes | routed netlist: 45 of 45 checks passed, the two fault cases (forces on internal nets) left out | `make gls BLOCK=vlane` |
 | Key switch of a 24-limb ciphertext at 2^16 against the reference model | every case passes | 2 of 2 passed: the six tile jobs of the slot plan in 1,643,562 cycles (about 225,000 per ciphertext tile and 337,000 per special tile), two 12-limb digits in one job in 485,006 cycles; 23 minutes on two cores beside other builds | `make test-keyswitch` |
-| Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects; both at commit a48254f | `make gls-integrity` |
-| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 225 cases, 225 passed, no known failures, at commit a48254f; `make test-top-long`: 109 cases, 109 passed at commit b345055, among them perf:ntt_load_store and perf:ntt_store at 95.8% and 99.7% of the NTT alone; all 318 cases of the two lists as they were then passed in `make coverage` at commit dfe9a86. `make test-top-full`: 5 cases, 5 passed at commit feabe0c | `make test-top`, `make test-top-long`, `make coverage`, `make test-top-full` |
+| Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects; both at commit 7ab2472 | `make gls-integrity` |
+| Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 226 cases, 226 passed, no known failures, at commit 2eeb87c; `make test-top-long`: 109 cases, 109 passed at commit b345055, among them perf:ntt_load_store and perf:ntt_store at 95.8% and 99.7% of the NTT alone; all 318 cases of the two lists as they were then passed in `make coverage` at commit dfe9a86. `make test-top-full`: 5 cases, 5 passed at commit feabe0c | `make test-top`, `make test-top-long`, `make coverage`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit dfe9a86, 329 of 329 runs passed (11 unit suites, 318 top-level cases): lines 6,644 of 6,645 (100.0%), branches 2,010 of 2,014 (99.8%), every unit at 97.3% of branches or more, 114 of 115 cover points hit and c_store_fence_held a listed known miss, closing line `coverage: 122 passed, 0 failed`, 6,350 s on six cores shared with other runs; the RTL and tests changed since have not been measured (Coverage Report, section Changes after the complete run) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows, none waived. CI set of 30 rows (`make mutants-ci`) at commit fd989e3: 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table at its 113 rows of commit e9e310c: 96 killed, 8 proved equivalent, 9 listed survivors, of which M91, M94 and M100 are now killed by `test-spad`, `test-store` and `test-spad:clear_first` and M92 is proved equivalent. M117 to M167, each run against its own test: all killed except M124, now proved equivalent, and M136, M137 and M141, listed survivors (`dv/mutants/known_survivors.tsv`). The rows whose lines moved into the result buffers' shared queue and read ahead, the registered write valid and the load engine's limb write count (M10, M11, M22, M23, M44, M50 to M52, M55, M83, M84, M138 to M141, M150 to M153 and M155), each run again against its test at commit 91baaa6 or before it: all killed except M141. `make mutants-eqy` at commit 426bebc: 9 of 12 rows proved (M04, M07, M08, M26, M40, M59, M71, M92 and M124), M66, M136 and M137 undecided at 600 s and listed survivors; `make mutants-eqy-controls`: the control of every proved row different. M30 on the dropped count's register and M44 on its line in `vz_step_track` each killed by their tests after they moved. Not run: the whole table at 164 rows | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
-| Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) at commit 9966ab2 with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover); the integrity tasks (outcome, strict, cover and their two simulations) again at commit a48254f, 5 passed, 0 failed | `make formal` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows, none waived. CI set of 30 rows (`make mutants-ci`) at commit fd989e3: 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table at its 113 rows of commit e9e310c: 96 killed, 8 proved equivalent, 9 listed survivors, of which M91, M94 and M100 are now killed by `test-spad`, `test-store` and `test-spad:clear_first` and M92 is proved equivalent. M117 to M167, each run against its own test: all killed except M124, now proved equivalent, and M136, M137 and M141, listed survivors (`dv/mutants/known_survivors.tsv`). The rows whose lines moved into the result buffers' shared queue and read ahead, the registered write valid and the load engine's limb write count (M10, M11, M22, M23, M44, M50 to M52, M55, M83, M84, M138 to M141, M150 to M153 and M155), each run again against its test at commit 91baaa6 or before it: all killed except M141. `make mutants-eqy` at commit 426bebc: 9 of 12 rows proved (M04, M07, M08, M26, M40, M59, M71, M92 and M124), M66, M136 and M137 undecided at 600 s and listed survivors; `make mutants-eqy-controls`: the control of every proved row different. M30 on the dropped count's register, killed by its test again at commit 7ab2472 after the record queue was rewritten, and M44 on its line in `vz_step_track`, killed by its test after it moved. Not run: the whole table at 164 rows | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) at commit 9966ab2 with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover); the integrity tasks (outcome, strict, cover and their two simulations) again at commit 7ab2472, 5 passed, 0 failed | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots and the shared-port window's flag left free (key_window:prove, 461 s at commit 9966ab2), and a copy with the window check at 25 fails (Formal Verification, section Findings); the three cover points reached within 28 cycles (key_window:cover) | `make formal` |
 
 The `make perf-ntt24` figures were measured at commit 67eae7b, with the
