@@ -88,13 +88,14 @@ cases are in `dv/tests/cases/top_long.list` and run in `make test-top-long`
 outside CI.
 
 The time of `.ci/run` was measured on two cores with
-`taskset -c 0,1 bash .ci/run` in a fresh clone of commit 5108a64, whose RTL
-and top-level cases are those of the present tree, with an empty HOME and
-an empty compiler cache (ccache and the Python packages were already
-installed, so their download is not included), while timing runs and test
-builds ran on the other four cores. It passed in 45.9 minutes against the
-budget of 60: lint, elaboration and `test-gates` side by side 2.7 minutes,
-the unit suites 12.3, `test-top` 19.1 (225 cases) and `mutants-ci` 11.9.
+`taskset -c 0,1 bash .ci/run` in a fresh clone of commit 2eeb87c, whose RTL
+and tests are those of the present tree, with an empty HOME and an empty
+compiler cache (the Python packages were already installed, so their
+download is not included, and the run installed ccache), while synthesis
+and timing runs used the other six cores. It passed in 53.0 minutes against
+the budget of 60: lint, elaboration and `test-gates` side by side 3.4
+minutes, the unit suites 13.2, `test-top` 22.3 (226 cases) and `mutants-ci`
+14.1.
 
 The following targets run outside CI. Their last results are in the
 measured-results table below, each with the target that produced it.
@@ -197,7 +198,7 @@ Each figure below names the make target that measured it.
 | Integrity unit netlist from the unit flow: outputs after reset from X, and a top-level case with an uncorrected error and a retry | every output known, the case passes | every one of the 537 output bits known in the 6 cycles after reset (Icarus); errors:flip_once passed with 2 attempts, as the model expects; both at commit 7ab2472 | `make gls-integrity` |
 | Top-level cases against the reference model, with the AXI port checkers in every case | | `make test-top` (CI): 226 cases, 226 passed, no known failures, at commit 2eeb87c; `make test-top-long`: 109 cases, 109 passed at commit b345055, among them perf:ntt_load_store and perf:ntt_store at 95.8% and 99.7% of the NTT alone; all 318 cases of the two lists as they were then passed in `make coverage` at commit dfe9a86. `make test-top-full`: 5 cases, 5 passed at commit feabe0c | `make test-top`, `make test-top-long`, `make coverage`, `make test-top-full` |
 | Lines and branches of `rtl/` hit by the unit and top-level tests, and test-plan cover points hit by their tests | at least 90% of lines and of branches, every cover point | complete run on commit dfe9a86, 329 of 329 runs passed (11 unit suites, 318 top-level cases): lines 6,644 of 6,645 (100.0%), branches 2,010 of 2,014 (99.8%), every unit at 97.3% of branches or more, 114 of 115 cover points hit and c_store_fence_held a listed known miss, closing line `coverage: 122 passed, 0 failed`, 6,350 s on six cores shared with other runs; the RTL and tests changed since have not been measured (Coverage Report, section Changes after the complete run) | `make coverage` |
-| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows, none waived. CI set of 30 rows (`make mutants-ci`) at commit fd989e3: 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table at its 113 rows of commit e9e310c: 96 killed, 8 proved equivalent, 9 listed survivors, of which M91, M94 and M100 are now killed by `test-spad`, `test-store` and `test-spad:clear_first` and M92 is proved equivalent. M117 to M167, each run against its own test: all killed except M124, now proved equivalent, and M136, M137 and M141, listed survivors (`dv/mutants/known_survivors.tsv`). The rows whose lines moved into the result buffers' shared queue and read ahead, the registered write valid and the load engine's limb write count (M10, M11, M22, M23, M44, M50 to M52, M55, M83, M84, M138 to M141, M150 to M153 and M155), each run again against its test at commit 91baaa6 or before it: all killed except M141. `make mutants-eqy` at commit 426bebc: 9 of 12 rows proved (M04, M07, M08, M26, M40, M59, M71, M92 and M124), M66, M136 and M137 undecided at 600 s and listed survivors; `make mutants-eqy-controls`: the control of every proved row different. M30 on the dropped count's register, killed by its test again at commit 7ab2472 after the record queue was rewritten, and M44 on its line in `vz_step_track`, killed by its test after it moved. Not run: the whole table at 164 rows | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
+| Mutants (deliberate test bugs) killed by their tests | every row killed, proved equivalent or listed | 164 rows, none waived. CI set of 30 rows (`make mutants-ci`) at commit 2eeb87c: 28 killed by the one test named in each row, M04 and M92 survive and are proved equivalent by eqy. Whole table at its 113 rows of commit e9e310c: 96 killed, 8 proved equivalent, 9 listed survivors, of which M91, M94 and M100 are now killed by `test-spad`, `test-store` and `test-spad:clear_first` and M92 is proved equivalent. M117 to M167, each run against its own test: all killed except M124, now proved equivalent, and M136, M137 and M141, listed survivors (`dv/mutants/known_survivors.tsv`). The rows whose lines moved into the result buffers' shared queue and read ahead, the registered write valid and the load engine's limb write count (M10, M11, M22, M23, M44, M50 to M52, M55, M83, M84, M138 to M141, M150 to M153 and M155), each run again against its test at commit 91baaa6 or before it: all killed except M141. `make mutants-eqy` at commit 426bebc: 9 of 12 rows proved (M04, M07, M08, M26, M40, M59, M71, M92 and M124), M66, M136 and M137 undecided at 600 s and listed survivors; `make mutants-eqy-controls`: the control of every proved row different. M30 on the dropped count's register, killed by its test again at commit 7ab2472 after the record queue was rewritten, and M44 on its line in `vz_step_track`, killed by its test after it moved. Not run: the whole table at 164 rows | `make mutants`, `make mutants-eqy`, `make mutants-eqy-controls` |
 | Proofs of FIFO, arbiter, address quad, store port fence and tracking, store retry fence and step records, integrity outcome and key stream window properties | every proof task within `FORMAL_LIMIT` (1,800 s) on two cores | `formal: 34 passed, 0 failed` (25 proof tasks, 9 simulations) at commit 9966ab2 with `taskset -c 6,7` beside other builds, in 36 minutes, longest task 670 s (key_window:cover); the integrity tasks (outcome, strict, cover and their two simulations) again at commit 7ab2472, 5 passed, 0 failed | `make formal` |
 | Key stream bounds: no burst past the releases plus the ring, at most 24 bursts per read port, landed count never past the issued count, landing slots never overrun | proved | proved by k-induction with 256 landing slots and the shared-port window's flag left free (key_window:prove, 461 s at commit 9966ab2), and a copy with the window check at 25 fails (Formal Verification, section Findings); the three cover points reached within 28 cycles (key_window:cover) | `make formal` |
 
