@@ -215,6 +215,11 @@ The global registers and their fields are listed below.
      - Fault records
      - regs:fault_no_job_collide (descriptor and completion write errors
        beside a job record, 54 placements), test-integrity (record_burst)
+   * - Records of one cycle enter in the order job record, descriptor error,
+       scrub error, completion write error
+     - Fault records
+     - test-integrity (its cycle model's head and count in every cycle,
+       record_burst and fault queue overflow)
    * - SEED_ADDR, RW, 0, [13:0], increments on SEED_DATA
      - Global registers
      - apb:registers, test-cmd (registers)
