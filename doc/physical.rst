@@ -277,27 +277,27 @@ the output's bits, at the slow corner before placement.
      - ``abort_mask_i``, integrity unit
      - ``step_valid_o``, the six units that execute steps
      - 6
-     - 508 ps
+     - 510 ps
    * - cmd
      - ``apb_req_i``, port of ``vz_top``
      - ``apb_rsp_o``, port of ``vz_top``
      - 1
-     - 1,006 ps
+     - 1,079 ps
    * - cmd
      - ``apb_req_i``, port of ``vz_top``
      - ``ctr_clear_o``, integrity unit
      - 4
-     - 1,151 ps
+     - 1,381 ps
    * - cmd
      - ``apb_req_i``, port of ``vz_top``
      - ``fault_pop_o``, integrity unit
      - 1
-     - 1,177 ps
+     - 1,407 ps
    * - cmd
      - ``prog_query_i``, the six units that execute steps
      - ``prog_count_o``, the same units
      - 42
-     - 569 ps
+     - 589 ps
    * - load
      - ``const_req_i``, vector and conversion units
      - ``const_req_ready_o``, the same units
@@ -386,7 +386,7 @@ the model input less that at the model output. The list is written to
 ``build/syn/top/feed.txt``, one line per unit instance, input bus and output
 bus, with the number of output bits reached and the worst delay in ps.
 
-The run takes 50 to 54 minutes on two threads, most of it in writing the
+The run takes 50 to 59 minutes on two threads, most of it in writing the
 eight models, and at most 4.2 GB, in the store engine's model step. Each
 OpenROAD step is stopped at 6 GB of virtual memory or two hours of wall
 time, which fails the target.
@@ -437,11 +437,11 @@ the part takes time that another part leaves, which the loop allows but
 the unit run of that part reports as negative slack.
 
 The last run was made on the netlists of section `Unit Synthesis and
-Timing`_ with the flow of commit 2703255, and passed
-(``sta-top: 62 figure lines, 64 feed-through lines, pass``). Its worst path
-into each unit is listed below. Over the whole design the worst slack is
-+459 ps at the slow corner and +619 ps at the fast one, the latter between
-the APB ports of ``vz_top``. Of the grant loop lines, the worst is +583 ps
+Timing`_ with the flow of commit 278ab16, and passed
+(``sta-top: 62 figure lines, 64 feed-through lines, pass``) in 59 minutes
+beside other runs. Its worst path into each unit is listed below. Over the
+whole design the worst slack is +382 ps at the slow corner and +549 ps at
+the fast one, the latter between the APB ports of ``vz_top``. Of the grant loop lines, the worst is +583 ps
 at the slow corner (the conversion unit's write request to the load
 engine's write grant) and +1,532 ps at the fast corner, and the least
 budget left is 91 ps, for the vector unit's read grant.
@@ -455,41 +455,41 @@ budget left is 91 ps, for the vector unit's read grant.
      - Worst path at the slow corner
      - BC (ps)
    * - ``u_cmd``
-     - +459
+     - +382
      - ``u_cmd/step_cmd_o[628]`` to ``u_cmd/step_ready_i[1]``, through the store engine
-     - +619
+     - +549
    * - ``u_load``
      - +583
      - ``u_bcu/spad_wr_req_o[6025]`` to ``u_load/spad_wr_gnt_i[0]``
      - +1,532
    * - ``u_store``
-     - +459
+     - +382
      - as for ``u_cmd``
-     - +1,228
+     - +1,182
    * - ``u_spad``
      - +583
      - as for ``u_load``
-     - +1,156
+     - +1,327
    * - ``u_ntt``
      - +790
      - ``u_bcu/spad_wr_req_o[6025]`` to ``u_ntt/spad_wr_gnt_i``
-     - +1,534
+     - +1,516
    * - ``u_vmu``
      - +659
      - ``u_bcu/spad_rd_req_o[1940]`` to ``u_vmu/spad_rd_gnt_i``
-     - +1,461
+     - +1,482
    * - ``u_aut``
-     - +712
-     - a scratchpad bank's read data to ``u_aut/spad_rd_rsp_i[2945]``
-     - +1,545
+     - +764
+     - a scratchpad bank's read data to ``u_aut/spad_rd_rsp_i[801]``
+     - +1,554
    * - ``u_bcu``
      - +917
      - ``u_bcu/spad_wr_req_o[6025]`` to ``u_bcu/spad_wr_gnt_i``
      - +1,697
    * - ``u_integrity``
-     - +579
-     - ``apb_req_i[43]`` to ``u_integrity/fault_pop_i``
-     - +813
+     - +388
+     - ``apb_req_i[44]`` to ``u_integrity/fault_pop_i``
+     - +601
 
 Memories
 ========

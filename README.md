@@ -188,7 +188,7 @@ Each figure below names the make target that measured it.
 | Residue-check coverage of multiplier faults that change the output (fault injection on 14 internal signals) | | 1092 of 1092 | `make test-modmul` |
 | Stuck-at faults on one synthesized multiplier lane that change the output and are flagged by the residue check | at least 99% | 122,865 of 123,539 (99.45%) | `make faultsim` |
 | Worst setup slack of every unit and block of `vz_top` before placement, 360 MHz, ASAP7, with the scratchpad grant loop budgeted (Physical Design Datasheet, section Grant Loop) | no negative setup slack at WC and BC | WC +87 ps (scratchpad, from the vector unit's write request through its arbitration to the load engine's write grant); load engine +193, NTT +308, conversion unit +200, vector unit +101, automorphism unit +348, store engine +313, command processor +233, integrity unit +1,097 ps; every block +428 ps or more; BC +387 ps (load engine and conversion unit); one run of every unit and block on the RTL of commit 7ab2472, that of the present tree, every unit kept as a module of its own; `make sta-unit` again on the command processor and integrity unit netlists | `make synth-unit`, `make sta-unit` |
-| Every path between units of `vz_top` timed whole on the unit netlists, each unit but the scratchpad by its own timing model, the scratchpad grant loop included | no negative setup slack at WC and BC | WC +459 ps worst (command processor through the store engine's step ready back into the command processor), BC +619 ps; grant loop paths WC +583 ps worst (conversion unit's write request to the load engine's write grant), BC +1,532 ps; on the netlists of the row above | `make sta-top` |
+| Every path between units of `vz_top` timed whole on the unit netlists, each unit but the scratchpad by its own timing model, the scratchpad grant loop included | no negative setup slack at WC and BC | WC +382 ps worst (command processor through the store engine's step ready back into the command processor), BC +549 ps (between the APB ports through the command processor); grant loop paths WC +583 ps worst (conversion unit's write request to the load engine's write grant), BC +1,532 ps; on the netlists of the row above | `make sta-top` |
 | Standard cells, flip-flops and macros of `vz_top` after synthesis, scratchpad banks left out | | 14,461,090 cells, 920,677 flip-flops, 564 macros of 2,199,360 bits (the run of the row above) | `make synth-unit` (every block and unit) |
 | Multiplier lane after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC | WC setup +58 ps, hold +53 ps; BC setup +1,230 ps, hold +16 ps; 0 DRC | `make pnr-lane` |
 | NTT butterfly, vector lane, conversion lane, one automorphism network slice, integrity unit and command processor after routing at 360 MHz, ASAP7 | no negative setup or hold slack at WC and BC, 0 DRC | butterfly WC setup +54 ps, hold +43 ps, BC setup +1,222 ps, hold +10 ps; vector lane +124, +59, +1,252, +16 ps; conversion lane +60, +54, +1,208, +12 ps; automorphism slice (second attempt, 25% utilization) +1,662, +69, +1,946, +22 ps; each with 0 DRC; integrity unit (55% utilization, ports timed against its own clock tree, commit 2a4d015) +510, +41, +1,332, +4.0 ps after global routing, not routed in detail (see known issues); command processor not laid out (495,496 cells) | `make pnr BLOCK=b` (bfly, vlane, blane, autnet, integrity) |
