@@ -69,7 +69,6 @@ module vz_integrity
     };
   endfunction
 
-
   function automatic logic ded_cause(input logic [7:0] cause);
     return (cause == 8'(CauseSpadDed)) || (cause == 8'(CauseSeedDed)) ||
            (cause == 8'(CauseModDed)) || (cause == 8'(CauseScrubDed)) ||

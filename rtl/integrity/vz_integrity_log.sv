@@ -67,7 +67,6 @@ module vz_integrity_log
     logic [63:0]       detail;
   } loose_t;
 
-
   // queue errors name their queue and carry the ring index in the detail
   function automatic logic queue_cause(input logic [7:0] cause);
     return (cause == 8'(CauseDescChecksum)) || (cause == 8'(CauseCplWrite)) ||

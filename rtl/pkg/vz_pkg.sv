@@ -768,7 +768,6 @@ package vz_pkg;
   // Helper functions
   // ===========================================================================
 
-  // scratchpad skew on a region-relative word address
   // unit named in the records of an error source
   function automatic logic [3:0] vz_err_unit(input int unsigned src);
     unit_e unit;
@@ -786,6 +785,7 @@ package vz_pkg;
     return unit;
   endfunction
 
+  // scratchpad skew on a region-relative word address
   function automatic logic [BankW-1:0] vz_skew_bank(input logic [RelAddrW-1:0] rel);
     logic odd_par;
     logic even_par;

@@ -833,6 +833,19 @@ def fault_job(case, queue, src=None):
     return copy_job(case, queue, src)
 
 
+def fixed_timing(case):
+    """No retry, records read in order, fixed latencies and no backpressure,
+    so that the cycles from a doorbell or a gate to a record repeat."""
+    case.retry_limit = 0
+    case.write_retry_limit = True
+    case.check_detail = True
+    case.faults_unread = True
+    case.faults_in_order = True
+    case.read_latency = (40, 40)
+    case.write_latency = (20, 20)
+    case.backpressure = (0, 0, 0, 0, 0)
+
+
 def copy_job(case, queue, src):
     """A LOAD of one limb and a STORE chained on it, into a window of its own."""
     dst = case.out_limbs(12, [0])
@@ -1030,14 +1043,7 @@ def build(variant, seed):
                      "fault_two_queues"):
         # fixed latencies and no backpressure, so that the cycles from a
         # doorbell to its record repeat from job to job
-        case.retry_limit = 0
-        case.write_retry_limit = True
-        case.check_detail = True
-        case.faults_unread = True
-        case.faults_in_order = True
-        case.read_latency = (40, 40)
-        case.write_latency = (20, 20)
-        case.backpressure = (0, 0, 0, 0, 0)
+        fixed_timing(case)
         jobs = {"fault_push_pop": 7, "fault_pop_empty": 7,
                 "fault_full_drop": spec.FAULT_QUEUE_SIZE + 2,
                 "fault_full_pop": spec.FAULT_QUEUE_SIZE + 2, "fault_two_queues": PAIRS}[variant]
@@ -1054,14 +1060,7 @@ def build(variant, seed):
     elif variant == "fault_no_job_collide":
         # fixed latencies and no backpressure, so that every response held at
         # a gate is taken a fixed number of cycles after its gate opens
-        case.retry_limit = 0
-        case.write_retry_limit = True
-        case.check_detail = True
-        case.faults_unread = True
-        case.faults_in_order = True
-        case.read_latency = (40, 40)
-        case.write_latency = (20, 20)
-        case.backpressure = (0, 0, 0, 0, 0)
+        fixed_timing(case)
         case.timeout = 2000 * COLLIDE_TRIALS
         size_log = (COLLIDE_TRIALS - 1).bit_length()
         job_queue, cpl_queue, desc_queue = (case.queue(qid, dr_size_log=size_log,
